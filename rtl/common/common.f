@@ -1,0 +1,6 @@
++incdir+.
+mbt_pkg.sv
+mbt_sync.sv
+mbt_reset_sync.sv
+mbt_round_sat.sv
+mbt_ram_sp.sv
