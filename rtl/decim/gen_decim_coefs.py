@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Generate the fixed decimation-chain coefficients (mbt_decim_coefs.sv)."""
+
+import argparse
+import pathlib
+
+import numpy as np
+
+COEF_BITS = 18
+COEF_SCALE = 2 ** (COEF_BITS - 1)
+
+# Compensating FIR, frequencies in units of its input rate
+COMP_TAPS = 20
+COMP_PASS = 0.1
+COMP_STOP = 0.4
+COMP_STOP_WEIGHT = 10.0
+
+# Halfband, frequencies in units of its input rate
+HB_PAIRS = 5
+HB_PASS = 0.1
+
+GRID = 1500
+ITERATIONS = 80
+
+
+def sinc5(freq):
+    """CIC droop for a large ratio, frequency in units of the CIC output rate."""
+    return np.sinc(freq) ** 5
+
+
+def cic_response(freq, ratio):
+    x = np.pi * np.asarray(freq, float) / ratio
+    with np.errstate(divide="ignore", invalid="ignore"):
+        r = np.where(x == 0, 1.0, np.sin(np.pi * freq) / (ratio * np.sin(x)))
+    return np.abs(r) ** 5
+
+
+def lawson(basis, desired, weight):
+    """Weighted least squares, reweighted towards minimax."""
+    lawson_weight = np.ones_like(desired)
+    for _ in range(ITERATIONS):
+        root = np.sqrt(lawson_weight * weight)
+        solution, *_ = np.linalg.lstsq(basis * root[:, None], desired * root, rcond=None)
+        error = np.abs(basis @ solution - desired) * weight
+        lawson_weight = lawson_weight * error
+        lawson_weight /= lawson_weight.sum()
+    return solution
+
+
+def design_comp():
+    pass_grid = np.linspace(0.0, COMP_PASS, GRID)
+    stop_grid = np.linspace(COMP_STOP, 0.5, GRID)
+    freq = np.concatenate([pass_grid, stop_grid])
+    desired = np.concatenate([1.0 / sinc5(pass_grid), np.zeros(GRID)])
+    weight = np.concatenate([np.ones(GRID), COMP_STOP_WEIGHT * np.ones(GRID)])
+    centre = (COMP_TAPS - 1) / 2
+    pairs = COMP_TAPS // 2
+    basis = np.array([2 * np.cos(2 * np.pi * freq * (centre - p)) for p in range(pairs)]).T
+    half = lawson(basis, desired, weight)
+
+    # Quantize, then trim the largest pair so the DC gain is exactly one
+    half_int = np.round(half * COEF_SCALE).astype(int)
+    half_int[-1] += COEF_SCALE // 2 - half_int.sum()
+    return np.concatenate([half_int, half_int[::-1]])
+
+
+def design_halfband():
+    freq = np.linspace(0.0, HB_PASS, GRID)
+    basis = np.array([2 * np.cos(2 * np.pi * freq * (2 * i + 1)) for i in range(HB_PAIRS)]).T
+    side = lawson(basis, 0.5 * np.ones(GRID), np.ones(GRID))
+
+    # Quantize, then trim the tap next to the centre so the DC gain is exactly one
+    side_int = np.round(side * COEF_SCALE).astype(int)
+    side_int[0] += COEF_SCALE // 4 - side_int.sum()
+    taps = 4 * HB_PAIRS - 1
+    centre = 2 * HB_PAIRS - 1
+    coef = np.zeros(taps, dtype=int)
+    coef[centre] = COEF_SCALE // 2
+    for i in range(HB_PAIRS):
+        coef[centre - (2 * i + 1)] = side_int[i]
+        coef[centre + (2 * i + 1)] = side_int[i]
+    return coef
+
+
+def magnitude(coef, freq):
+    n = np.arange(len(coef))
+    return np.abs(np.exp(-2j * np.pi * np.outer(freq, n)) @ (coef / COEF_SCALE))
+
+
+def db(value):
+    return 20 * np.log10(value)
+
+
+def report(comp, halfband):
+    lines = []
+    pass_grid = np.linspace(0.0, COMP_PASS, 4001)
+    stop_grid = np.linspace(COMP_STOP, 0.5, 4001)
+    for ratio in (16, 1000):
+        flat = magnitude(comp, pass_grid) * cic_response(pass_grid, ratio)
+        lines.append(f"CIC (R = {ratio}) and compensating FIR ripple to {COMP_PASS} of the CIC rate: "
+                     f"{db(flat.max() / flat.min()):.4f} dB peak to peak")
+    lines.append(f"Compensating FIR attenuation from {COMP_STOP} to 0.5 of its input rate: "
+                 f"{-db(magnitude(comp, stop_grid).max()):.1f} dB")
+    lines.append(f"Compensating FIR and CIC (R = 16) attenuation in the same band: "
+                 f"{-db((magnitude(comp, stop_grid) * cic_response(stop_grid, 16)).max()):.1f} dB")
+    hb_pass = np.linspace(0.0, HB_PASS, 4001)
+    hb_stop = np.linspace(0.5 - HB_PASS, 0.5, 4001)
+    flat = magnitude(halfband, hb_pass)
+    lines.append(f"Halfband ripple to {HB_PASS} of its input rate: {db(flat.max() / flat.min()):.5f} dB peak to peak")
+    lines.append(f"Halfband attenuation from {0.5 - HB_PASS} to 0.5 of its input rate: "
+                 f"{-db(magnitude(halfband, hb_stop).max()):.1f} dB")
+    return lines
+
+
+def table(name, values):
+    body = ",\n".join(f"      18'sd{v}" if v >= 0 else f"      -18'sd{-v}" for v in values)
+    return (f"  localparam int unsigned {name}_TAPS = {len(values)};\n"
+            f"  localparam logic signed [17:0] {name}_COEF[{len(values)}] = '{{\n{body}\n  }};\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    here = pathlib.Path(__file__).resolve().parent
+    parser.add_argument("--out", type=pathlib.Path, default=here / "mbt_decim_coefs.sv")
+    parser.add_argument("--report", action="store_true", help="print the filter figures")
+    args = parser.parse_args()
+
+    comp = design_comp()
+    halfband = design_halfband()
+    assert np.abs(comp).max() < COEF_SCALE and np.abs(halfband).max() < COEF_SCALE
+
+    text = ("// Generated by gen_decim_coefs.py, do not edit. Coefficients are signed 1.17.\n"
+            "package mbt_decim_coefs;\n\n"
+            + table("COMP", comp) + "\n" + table("HB", halfband)
+            + "\nendpackage\n")
+    args.out.write_text(text)
+    if args.report:
+        print("\n".join(report(comp, halfband)))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,344 @@
+// Folded compensating FIR, decimating by 2, shared by the eight lanes. A full
+// input instant shifts into a register delay line when its lane 7 arrives,
+// and every second instant starts one pass of 8 lanes x 3 steps in which four
+// multipliers each take one symmetric tap pair. The delay line has one spare
+// entry so a pass can read on while the next instant shifts in.
+module mbt_comp_fir
+  import mbt_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         flush_i,
+    input  lane_sample_t lane_i,
+    output lane_sample_t lane_o,
+    output logic         sat_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned TAPS = mbt_decim_coefs::COMP_TAPS;
+  localparam int unsigned PAIRS = TAPS / 2;
+  localparam int unsigned MACS = 4;
+  localparam int unsigned STEPS = (PAIRS + MACS - 1) / MACS;
+  localparam int unsigned STEP_W = $clog2(STEPS);
+  localparam int unsigned DEPTH = TAPS + 1;
+  localparam int unsigned TAG_DELAY = 4;
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
+
+  // Input staging
+  data_t              staged_q   [LANES-1];
+  logic  [LANE_W-1:0] expected_q;
+  logic               complete;
+
+  assign complete = lane_i.valid && (lane_i.lane == LAST_LANE) && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LANES - 1; l++) begin
+        staged_q[l] <= '0;
+      end
+      expected_q <= '0;
+    end else if (flush_i) begin
+      expected_q <= '0;
+    end else if (lane_i.valid) begin
+      if (lane_i.lane != LAST_LANE) begin
+        staged_q[lane_i.lane] <= lane_i.data;
+      end
+      expected_q <= lane_i.lane + 1'b1;
+    end
+  end
+
+  // Delay line
+  data_t delay_q[DEPTH][LANES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < DEPTH; t++) begin
+        for (int l = 0; l < LANES; l++) begin
+          delay_q[t][l] <= '0;
+        end
+      end
+    end else if (flush_i) begin
+      for (int t = 0; t < DEPTH; t++) begin
+        for (int l = 0; l < LANES; l++) begin
+          delay_q[t][l] <= '0;
+        end
+      end
+    end else if (complete) begin
+      for (int l = 0; l < LANES - 1; l++) begin
+        delay_q[0][l] <= staged_q[l];
+      end
+      delay_q[0][LANES-1] <= lane_i.data;
+      for (int t = 1; t < DEPTH; t++) begin
+        delay_q[t] <= delay_q[t-1];
+      end
+    end
+  end
+
+  // Pass control
+  logic              phase_q;
+  logic              busy_q;
+  logic              offset_q;
+  logic [LANE_W-1:0] pass_lane_q;
+  logic [STEP_W-1:0] step_q;
+  logic              start;
+  logic              pass_end;
+
+  assign start = complete && phase_q;
+  assign pass_end = busy_q && (pass_lane_q == LAST_LANE) && (step_q == STEP_W'(STEPS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q     <= 1'b0;
+      busy_q      <= 1'b0;
+      offset_q    <= 1'b0;
+      pass_lane_q <= '0;
+      step_q      <= '0;
+    end else if (flush_i) begin
+      phase_q     <= 1'b0;
+      busy_q      <= 1'b0;
+      offset_q    <= 1'b0;
+      pass_lane_q <= '0;
+      step_q      <= '0;
+    end else begin
+      if (complete) begin
+        phase_q <= !phase_q;
+      end
+
+      if (busy_q) begin
+        if (step_q == STEP_W'(STEPS - 1)) begin
+          step_q      <= '0;
+          pass_lane_q <= pass_lane_q + 1'b1;
+        end else begin
+          step_q <= step_q + 1'b1;
+        end
+      end
+
+      if (start) begin
+        busy_q      <= 1'b1;
+        offset_q    <= 1'b0;
+        pass_lane_q <= '0;
+        step_q      <= '0;
+      end else begin
+        if (pass_end) begin
+          busy_q <= 1'b0;
+        end
+        if (complete && busy_q) begin
+          offset_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tap reads
+  logic  [LANE_W-1:0] read_lane_q;
+  logic               read_valid_q;
+  logic               read_first_q;
+  logic               read_last_q;
+  data_t              read_a_q     [MACS];
+  data_t              read_b_q     [MACS];
+  coef_t              read_coef_q  [MACS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_lane_q  <= '0;
+      read_valid_q <= 1'b0;
+      read_first_q <= 1'b0;
+      read_last_q  <= 1'b0;
+      for (int m = 0; m < MACS; m++) begin
+        read_a_q[m]    <= '0;
+        read_b_q[m]    <= '0;
+        read_coef_q[m] <= '0;
+      end
+    end else begin
+      read_valid_q <= busy_q && !flush_i;
+      read_lane_q  <= pass_lane_q;
+      read_first_q <= (step_q == '0);
+      read_last_q  <= (step_q == STEP_W'(STEPS - 1));
+      for (int m = 0; m < MACS; m++) begin
+        read_a_q[m]    <= '0;
+        read_b_q[m]    <= '0;
+        read_coef_q[m] <= '0;
+        for (int s = 0; s < STEPS; s++) begin
+          if (s * MACS + m < PAIRS && step_q == STEP_W'(s)) begin
+            read_a_q[m] <= delay_q[s*MACS+m+int'(offset_q)][pass_lane_q];
+            read_b_q[m] <= delay_q[TAPS-1-s*MACS-m+int'(offset_q)][pass_lane_q];
+            read_coef_q[m] <= mbt_decim_coefs::COMP_COEF[s*MACS+m];
+          end
+        end
+      end
+    end
+  end
+
+  // Pair sums
+  logic               pre_valid_q;
+  logic               pre_first_q;
+  logic               pre_last_q;
+  logic signed [24:0] pre_sum_q   [MACS];
+  coef_t              pre_coef_q  [MACS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_valid_q <= 1'b0;
+      pre_first_q <= 1'b0;
+      pre_last_q  <= 1'b0;
+      for (int m = 0; m < MACS; m++) begin
+        pre_sum_q[m]  <= '0;
+        pre_coef_q[m] <= '0;
+      end
+    end else begin
+      pre_valid_q <= read_valid_q && !flush_i;
+      pre_first_q <= read_first_q;
+      pre_last_q  <= read_last_q;
+      for (int m = 0; m < MACS; m++) begin
+        pre_sum_q[m]  <= 25'(read_a_q[m]) + 25'(read_b_q[m]);
+        pre_coef_q[m] <= read_coef_q[m];
+      end
+    end
+  end
+
+  // Multipliers
+  logic [MACS-1:0] mac_valid;
+  logic signed [47:0] mac_sum[MACS];
+
+  for (genvar m = 0; m < MACS; m++) begin : g_mac
+    mbt_decim_mac #(
+        .INTERLEAVE(1)
+    ) u_mac (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush_i),
+        .valid_i(pre_valid_q),
+        .first_i(pre_first_q),
+        .last_i (pre_last_q),
+        .coef_i (pre_coef_q[m]),
+        .data_i (pre_sum_q[m]),
+        .valid_o(mac_valid[m]),
+        .sum_o  (mac_sum[m])
+    );
+  end
+
+  // Lane tag, from the last read of a lane to the multiplier output
+  logic [LANE_W-1:0] tag_q[TAG_DELAY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < TAG_DELAY; i++) begin
+        tag_q[i] <= '0;
+      end
+    end else begin
+      tag_q[0] <= read_lane_q;
+      for (int i = 1; i < TAG_DELAY; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  // Sum of the four multipliers, lower chunk
+  logic [25:0] low_total;
+  logic [23:0] low_total_q;
+  logic [1:0] low_carry_q;
+  logic signed [23:0] high_part_q[MACS];
+  logic low_valid_q;
+  logic [LANE_W-1:0] low_lane_q;
+
+  always_comb begin
+    low_total = '0;
+    for (int m = 0; m < MACS; m++) begin
+      low_total = low_total + 26'(mac_sum[m][23:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_total_q <= '0;
+      low_carry_q <= '0;
+      low_valid_q <= 1'b0;
+      low_lane_q  <= '0;
+      for (int m = 0; m < MACS; m++) begin
+        high_part_q[m] <= '0;
+      end
+    end else begin
+      low_valid_q <= mac_valid[0] && !flush_i;
+      low_total_q <= low_total[23:0];
+      low_carry_q <= low_total[25:24];
+      low_lane_q  <= tag_q[TAG_DELAY-1];
+      for (int m = 0; m < MACS; m++) begin
+        high_part_q[m] <= mac_sum[m][47:24];
+      end
+    end
+  end
+
+  // Upper chunk
+  logic signed [23:0] high_total;
+  logic signed [47:0] total_q;
+  logic total_valid_q;
+  logic [LANE_W-1:0] total_lane_q;
+
+  always_comb begin
+    high_total = 24'($signed({1'b0, low_carry_q}));
+    for (int m = 0; m < MACS; m++) begin
+      high_total = high_total + high_part_q[m];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_q       <= '0;
+      total_valid_q <= 1'b0;
+      total_lane_q  <= '0;
+    end else begin
+      total_valid_q <= low_valid_q && !flush_i;
+      total_q       <= {high_total, low_total_q};
+      total_lane_q  <= low_lane_q;
+    end
+  end
+
+  // Requantize
+  logic               round_valid;
+  data_t              round_data;
+  logic               round_sat;
+  logic  [LANE_W-1:0] out_lane_q     [2];
+  logic  [       1:0] flush_shadow_q;
+
+  mbt_round_sat #(
+      .IN_W (48),
+      .OUT_W(DATA_W),
+      .SHIFT(COEF_W - 1)
+  ) u_round (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(total_valid_q && !flush_i),
+      .data_i (total_q),
+      .valid_o(round_valid),
+      .data_o (round_data),
+      .sat_o  (round_sat)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_lane_q[0]  <= '0;
+      out_lane_q[1]  <= '0;
+      flush_shadow_q <= '0;
+    end else begin
+      out_lane_q[0]  <= total_lane_q;
+      out_lane_q[1]  <= out_lane_q[0];
+      flush_shadow_q <= {flush_shadow_q[0], flush_i};
+    end
+  end
+
+  always_comb begin
+    lane_o.valid = round_valid && !flush_i && !(|flush_shadow_q);
+    lane_o.lane  = out_lane_q[1];
+    lane_o.data  = round_data;
+    sat_o        = round_sat && lane_o.valid;
+  end
+
+  // Checks
+  `MBT_ASSERT(comp_lane_order_a, lane_i.valid |-> (lane_i.lane == expected_q), clk_i, rst_ni)
+  `MBT_ASSERT(comp_pass_overrun_a, start |-> (!busy_q || pass_end), clk_i, rst_ni)
+  `MBT_ASSERT(comp_read_hazard_a, (complete && busy_q && !start) |-> !offset_q, clk_i, rst_ni)
+  `MBT_ASSERT(comp_macs_aligned_a, mac_valid == {MACS{mac_valid[0]}}, clk_i, rst_ni)
+  `MBT_ASSERT_KNOWN(comp_valid_known_a, lane_o.valid, clk_i, rst_ni)
+
+endmodule
