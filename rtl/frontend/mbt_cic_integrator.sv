@@ -1,0 +1,175 @@
+// Five pruned CIC integrators for one lane, running at the sample rate.
+// Words are cut at bits 24 and 48 of the 68-bit frame into chunks one clock
+// apart, so chunk k of stage j works at pipeline position j-1+k and the valid,
+// flush and take tokens are indexed by that position. Stage widths follow
+// Hogenauer's pruning for R = 1000, and the fifth stage is captured for the
+// combs when a take token passes.
+module mbt_cic_integrator
+  import mbt_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic signed [      MIX_W-1:0] data_i,
+    input  logic        [CIC_SHIFT_W-1:0] shift_i,
+    input  logic        [            6:0] valid_i,
+    input  logic        [            6:0] flush_i,
+    input  logic        [            7:6] take_i,
+    output logic        [           33:0] value_o
+);
+
+  `include "mbt_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Pre-shift
+  // ---------------------------------------------------------------------------
+  logic [CIC_ACC_W-1:0] shifted;
+  logic [         23:0] input_0_q;
+  logic [         23:0] input_1_q;
+  logic [         19:0] input_2_q;
+  logic [         19:0] input_2_late_q;
+  logic [         19:0] input_2_later_q;
+  logic [         23:0] input_1_late_q;
+
+  assign shifted = CIC_ACC_W'(data_i) << shift_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_0_q       <= '0;
+      input_1_q       <= '0;
+      input_2_q       <= '0;
+      input_1_late_q  <= '0;
+      input_2_late_q  <= '0;
+      input_2_later_q <= '0;
+    end else begin
+      input_0_q       <= shifted[23:0];
+      input_1_q       <= shifted[47:24];
+      input_2_q       <= shifted[67:48];
+      input_1_late_q  <= input_1_q;
+      input_2_late_q  <= input_2_q;
+      input_2_later_q <= input_2_late_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chunk registers, named by stage and chunk
+  // ---------------------------------------------------------------------------
+  // Stage LSBs are 0, 7, 17, 25 and 34, so chunk 0 shrinks and then
+  // disappears, and chunk 1 starts above bit 24 in the last two stages.
+  logic [23:0] s1_0_q;
+  logic [23:0] s1_1_q;
+  logic [19:0] s1_2_q;
+  logic [16:0] s2_0_q;
+  logic [23:0] s2_1_q;
+  logic [19:0] s2_2_q;
+  logic [ 6:0] s3_0_q;
+  logic [23:0] s3_1_q;
+  logic [19:0] s3_2_q;
+  logic [22:0] s4_1_q;
+  logic [19:0] s4_2_q;
+  logic [13:0] s5_1_q;
+  logic [19:0] s5_2_q;
+
+  logic        s1_1_carry_q;
+  logic        s1_2_carry_q;
+  logic        s2_1_carry_q;
+  logic        s2_2_carry_q;
+  logic        s3_1_carry_q;
+  logic        s3_2_carry_q;
+  logic        s4_2_carry_q;
+  logic        s5_2_carry_q;
+
+  logic [24:0] s1_0_sum;
+  logic [24:0] s1_1_sum;
+  logic [19:0] s1_2_sum;
+  logic [17:0] s2_0_sum;
+  logic [24:0] s2_1_sum;
+  logic [19:0] s2_2_sum;
+  logic [ 7:0] s3_0_sum;
+  logic [24:0] s3_1_sum;
+  logic [19:0] s3_2_sum;
+  logic [23:0] s4_1_sum;
+  logic [19:0] s4_2_sum;
+  logic [14:0] s5_1_sum;
+  logic [19:0] s5_2_sum;
+
+  // Each chunk restarts from zero when the flush token passes it, and adds
+  // its input only on a valid sample. A held sample gives no carry.
+  always_comb begin
+    s1_0_sum = {1'b0, flush_i[0] ? 24'd0 : s1_0_q} + {1'b0, valid_i[0] ? input_0_q : 24'd0};
+    s1_1_sum = {1'b0, flush_i[1] ? 24'd0 : s1_1_q} + {1'b0, valid_i[1] ? input_1_late_q : 24'd0}
+        + 25'(s1_1_carry_q);
+    s1_2_sum = (flush_i[2] ? 20'd0 : s1_2_q) + (valid_i[2] ? input_2_later_q : 20'd0)
+        + 20'(s1_2_carry_q);
+
+    s2_0_sum = {1'b0, flush_i[1] ? 17'd0 : s2_0_q} + {1'b0, valid_i[1] ? s1_0_q[23:7] : 17'd0};
+    s2_1_sum = {1'b0, flush_i[2] ? 24'd0 : s2_1_q} + {1'b0, valid_i[2] ? s1_1_q : 24'd0}
+        + 25'(s2_1_carry_q);
+    s2_2_sum = (flush_i[3] ? 20'd0 : s2_2_q) + (valid_i[3] ? s1_2_q : 20'd0) + 20'(s2_2_carry_q);
+
+    s3_0_sum = {1'b0, flush_i[2] ? 7'd0 : s3_0_q} + {1'b0, valid_i[2] ? s2_0_q[16:10] : 7'd0};
+    s3_1_sum = {1'b0, flush_i[3] ? 24'd0 : s3_1_q} + {1'b0, valid_i[3] ? s2_1_q : 24'd0}
+        + 25'(s3_1_carry_q);
+    s3_2_sum = (flush_i[4] ? 20'd0 : s3_2_q) + (valid_i[4] ? s2_2_q : 20'd0) + 20'(s3_2_carry_q);
+
+    s4_1_sum = {1'b0, flush_i[4] ? 23'd0 : s4_1_q} + {1'b0, valid_i[4] ? s3_1_q[23:1] : 23'd0};
+    s4_2_sum = (flush_i[5] ? 20'd0 : s4_2_q) + (valid_i[5] ? s3_2_q : 20'd0) + 20'(s4_2_carry_q);
+
+    s5_1_sum = {1'b0, flush_i[5] ? 14'd0 : s5_1_q} + {1'b0, valid_i[5] ? s4_1_q[22:9] : 14'd0};
+    s5_2_sum = (flush_i[6] ? 20'd0 : s5_2_q) + (valid_i[6] ? s4_2_q : 20'd0) + 20'(s5_2_carry_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_0_q       <= '0;
+      s1_1_q       <= '0;
+      s1_2_q       <= '0;
+      s2_0_q       <= '0;
+      s2_1_q       <= '0;
+      s2_2_q       <= '0;
+      s3_0_q       <= '0;
+      s3_1_q       <= '0;
+      s3_2_q       <= '0;
+      s4_1_q       <= '0;
+      s4_2_q       <= '0;
+      s5_1_q       <= '0;
+      s5_2_q       <= '0;
+      s1_1_carry_q <= 1'b0;
+      s1_2_carry_q <= 1'b0;
+      s2_1_carry_q <= 1'b0;
+      s2_2_carry_q <= 1'b0;
+      s3_1_carry_q <= 1'b0;
+      s3_2_carry_q <= 1'b0;
+      s4_2_carry_q <= 1'b0;
+      s5_2_carry_q <= 1'b0;
+    end else begin
+      {s1_1_carry_q, s1_0_q} <= s1_0_sum;
+      {s1_2_carry_q, s1_1_q} <= s1_1_sum;
+      s1_2_q                 <= s1_2_sum;
+      {s2_1_carry_q, s2_0_q} <= s2_0_sum;
+      {s2_2_carry_q, s2_1_q} <= s2_1_sum;
+      s2_2_q                 <= s2_2_sum;
+      {s3_1_carry_q, s3_0_q} <= s3_0_sum;
+      {s3_2_carry_q, s3_1_q} <= s3_1_sum;
+      s3_2_q                 <= s3_2_sum;
+      {s4_2_carry_q, s4_1_q} <= s4_1_sum;
+      s4_2_q                 <= s4_2_sum;
+      {s5_2_carry_q, s5_1_q} <= s5_1_sum;
+      s5_2_q                 <= s5_2_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capture for the combs
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_o <= '0;
+    end else begin
+      if (take_i[6]) value_o[13:0] <= s5_1_q;
+      if (take_i[7]) value_o[33:14] <= s5_2_q;
+    end
+  end
+
+  `MBT_ASSERT(take_is_valid_a, take_i[6] |-> $past(valid_i[5]), clk_i, rst_ni)
+
+endmodule
