@@ -187,6 +187,10 @@ package mbt_pkg;
     logic [15:0]           lock_thresh;
     logic [15:0]           unlock_thresh;
     logic [3:0]            lock_avg_shift;
+    logic [3:0]            fll_avg_shift;
+    logic [19:0]           loop_decim;  // ADC samples per loop sample
+    freq_t                 limit_lo;    // tracking limits, as for the NCO clamp
+    freq_t                 limit_hi;
   } track_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -195,13 +199,14 @@ package mbt_pkg;
   typedef struct packed {
     log2_t      target;      // carrier power per sample after the AGC, log2 Q8.8
     logic [3:0] loop_shift;  // loop gain is 2^-loop_shift
-    log2_t      gain_init;   // log2 gain loaded when the AGC is reset, Q8.8
-    log2_t      gain_max;
+    logic signed [LOG2_W-1:0] gain_init;  // log2 amplitude gain, signed Q8.8
+    logic signed [LOG2_W-1:0] gain_max;
   } agc_cfg_t;
 
   typedef struct packed {
-    log2_t gain_log2;  // applied gain, log2 Q8.8
-    logic  frozen;
+    logic signed [LOG2_W-1:0] gain_log2;   // applied gain, log2 amplitude, signed Q8.8
+    logic                     frozen;
+    logic                     gain_limit;  // pulse: gain integrator was limited
   } agc_status_t;
 
   // ---------------------------------------------------------------------------
@@ -209,6 +214,7 @@ package mbt_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned FFT_POINTS = 1024;
   localparam int unsigned BIN_W = 10;
+  localparam int unsigned OFFSET_W = 20;
 
   typedef enum logic [2:0] {
     ACQ_EV_NONE      = 3'd0,
@@ -232,11 +238,13 @@ package mbt_pkg;
     logic signed [15:0] frac_bin;      // interpolated offset from the peak bin, 1/64 bin
     logic [BIN_W-1:0]   peak_bin;
     log2_t              peak_log2;     // window power over noise density, log2 Q8.8
+    logic signed [OFFSET_W-1:0] line_offset;  // line offset from the frame, bins
     logic [15:0]        sweep_count;
   } acq_status_t;
 
   typedef struct packed {
-    freq_t                 step;          // sweep step, NCO frequency units
+    logic [BIN_W-1:0]      step_bins;     // sweep step in bins
+    logic [31:0]           bin_freq;      // one bin in NCO frequency LSBs
     logic [7:0]            span_steps;    // steps each side of centre
     rate_t                 search_rate;
     logic [7:0]            n_spectra_m1;  // spectra averaged, minus one
@@ -248,7 +256,7 @@ package mbt_pkg;
     log2_t                 cand_thresh;
     log2_t                 verify_thresh;
     logic [7:0]            verify_window; // bins from centre
-    freq_t                 excl_width;
+    logic [7:0]            excl_bins;     // exclusion half-width in bins
     logic [7:0]            excl_sweeps;
     logic [7:0]            narrow_steps;  // steps each side in REACQUIRE
   } acq_cfg_t;
@@ -271,12 +279,16 @@ package mbt_pkg;
     logic [FIR_TAPS-1:0][COEF_W-1:0] fir_coef;
   } decim_cfg_t;
 
+  localparam int unsigned RECOVERY_COUNT_W = 9;
+
   typedef struct packed {
     freq_t       nominal;       // host NCO frequency and search centre
     rate_t       nominal_rate;
     logic [15:0] verify_timeout;  // loop samples x 1024
     logic [15:0] fll_timeout;     // tracking updates
     logic [15:0] pll_timeout;
+    logic [15:0] lock_dwell;      // tracking updates in PLL lock that clear the budget
+    logic [7:0]  recovery_budget; // PLL-to-FLL returns before SEARCH
   } seq_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,1148 @@
+Interface
+=========
+
+This page specifies everything that can be seen at the ports of ``mbt_top``:
+the pins, the reset, the APB4 protocol and the register map. The behaviour of
+the sequencer and the NCO steering behind the registers is in
+:doc:`control`, and the meaning and number format of each unit's settings are
+in that unit's page (:doc:`frontend`, :doc:`decimation`, :doc:`tracking` and
+:doc:`acquisition`).
+
+Ports
+-----
+
+The block has one clock, the 600 MHz ADC sample clock. Every input except
+``rst_ni`` and ``pps_i`` is sampled on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 16 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 600 MHz ADC sample clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously and released through
+       ``mbt_reset_sync`` on the second rising clock edge after it rises
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - One sample per channel is taken in every clock where it is high
+   * - ``adc_data_i``
+     - in
+     - 4 x 16
+     - ``adc_data_i[c]`` is channel ``c``. 14-bit two's complement,
+       left-justified. The two LSBs are ignored.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - Write byte strobes, ``pstrb_i[b]`` for ``pwdata_i[8b+7:8b]``
+   * - ``pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - Low while the block is in reset
+   * - ``prdata_o``
+     - out
+     - 32
+     - Read data, valid while ``pready_o`` is high in a read
+   * - ``pslverr_o``
+     - out
+     - 1
+     - Transfer error, valid while ``pready_o`` is high
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Held low in this release
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Ignored in this release
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - Held low in this release
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Held low in this release
+   * - ``pps_i``
+     - in
+     - 1
+     - Asynchronous pulse, synchronized by ``mbt_sync``. Its rising edge sets
+       ``FLAGS.PPS``, which is its only use in this release.
+
+The record stream is not built yet, so the AXI4-Stream outputs are tied low
+and the block never presents a record.
+
+Reset
+-----
+
+There is one reset domain. While ``rst_ni`` is low, and until the reset
+synchronizer releases on the second rising edge of ``clk_i`` after ``rst_ni``
+rises, the block is in reset:
+
+* ``pready_o`` is low, so an APB transfer started in reset waits. It completes
+  normally, with its one wait state, once reset has been released.
+* ``m_axis_tvalid_o`` is low.
+* ADC samples are ignored. The NCO phase accumulator holds zero.
+* Every register takes its reset value from the map below, the sequencer is
+  in IDLE and every sticky flag is clear.
+
+The first APB access after the release completes normally. A setup phase in
+the first clock after the release is legal and sees exactly one wait state.
+
+APB4 protocol
+-------------
+
+Every transfer, read or write, has exactly one wait state. The master drives
+the setup phase for one clock (``psel_i`` high, ``penable_i`` low) and then
+the access phase. The slave holds ``pready_o`` low in the first access clock
+and raises it in the second, where ``prdata_o`` and ``pslverr_o`` are valid.
+The master may start the next setup phase in the clock after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 42
+
+   * - Clock
+     - ``psel_i``
+     - ``penable_i``
+     - ``pready_o``
+     - What happens
+   * - 1 (setup)
+     - 1
+     - 0
+     - 0
+     - Address, direction, data and strobes are presented
+   * - 2 (access)
+     - 1
+     - 1
+     - 0
+     - The access takes place at the end of this clock: a register is
+       written, a read value is captured, a COMMIT is decided
+   * - 3 (access)
+     - 1
+     - 1
+     - 1
+     - ``prdata_o`` and ``pslverr_o`` are valid
+
+We call clock 2 the access clock of a transfer. An effect of a write is seen
+by a read whose access clock comes later, so a read straight after a write
+returns the new value. ``prdata_o`` is zero in a write and in a transfer that
+returns an error, and it is zero whenever ``pready_o`` is low.
+
+``pslverr_o`` is raised in these cases, and only in these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Effect
+   * - Read or write to an unmapped address
+     - Nothing is written, ``prdata_o`` is zero
+   * - Write to a read-only register
+     - Nothing is written, whatever ``pstrb_i`` holds
+   * - Write to COMMIT that asks for a commit of an illegal shadow set
+     - The active set is unchanged and ``FLAGS.COMMIT_REFUSED`` is set
+
+A write to a read-write register changes only the bytes whose ``pstrb_i`` bit
+is set. A write with ``pstrb_i`` zero is accepted without error and changes
+nothing. The same holds for the write-only COMMIT register and the
+write-one-to-clear FLAGS register, where a data bit whose byte strobe is low
+is taken as zero. A read of the write-only COMMIT register returns zero
+without error. Bits that the map does not list are reserved. They read as zero
+and writes to them are ignored.
+
+Configuration sets
+------------------
+
+Every configuration register is shadowed. The host writes the shadow set at
+any time, and reading a configuration register returns its shadow value. The
+units never see the shadow set. A write to COMMIT checks the whole shadow set
+and, if it is legal, copies it to the active set that drives the units. A
+refused COMMIT leaves the active set and the shadow set as they were, so the
+host can correct the offending fields and commit again.
+
+Each field belongs to one of two classes, given in the register tables.
+
+Restart class
+   ``CIC_RATIO``, ``CIC_SHIFT``, ``CIC_GAIN``, ``HB_COUNT``, ``FIR_DECIM``,
+   the 63 FIR coefficients and every acquisition setting (``ACQ_*``). These
+   change the chain itself or the search plan, so a commit that carries them
+   flushes the front end and the decimation chain, and a running sequencer
+   goes back to SEARCH, which restarts the acquisition unit with the new
+   settings. The acquisition unit needs its settings stable while it is busy,
+   which a live change could not promise.
+Live class
+   Every other configuration field. These take effect at the next loop-sample
+   boundary without disturbing the chain.
+
+Restart-class fields reach the units in the clock after the COMMIT access
+clock, together with a one-clock flush pulse to ``u_frontend`` and
+``u_decim``. A commit is a restart commit when at least one restart-class
+register was written (with any strobe set, whether or not its value changed)
+since the last accepted COMMIT, or when the COMMIT write sets ``RESTART``. If
+the sequencer is not in IDLE at the access clock, a restart commit also sends
+it to SEARCH (see :doc:`control`). A COMMIT without restart-class changes
+neither flushes nor disturbs the sequencer.
+
+A loop-sample boundary is a clock in which the decimation chain delivers a
+loop-rate set (``u_decim.set_o.valid``). The live-class fields of an accepted
+COMMIT are held as pending and copied to the active set by the first boundary
+in a clock after the COMMIT access clock. While the sequencer is in IDLE, and
+for a restart commit, there is no loop to disturb, so the pending live set is
+copied in the clock after the COMMIT access clock without waiting for a
+boundary. A restart commit that changes the nominal frequency therefore starts
+the new search from the new value. If a second COMMIT is accepted before the
+pending set was applied, it replaces the pending set whole, so the units never
+see a mix of two commits. ``STATUS.LIVE_PENDING`` is high while a live set
+waits.
+
+Commit checks
+~~~~~~~~~~~~~
+
+A COMMIT is legal when every check below passes on the shadow set. The
+register ``SHADOW_CHECK`` shows the result of each check on the current
+shadow set, so the host can read why a COMMIT would be refused. Here R is
+``CIC_RATIO``, H is ``HB_COUNT``, D is ``FIR_DECIM`` and M is
+``WINDOW_HALF``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Check
+     - Legal when
+   * - 0
+     - ``RATIO``
+     - 16 <= R <= 1000
+   * - 1
+     - ``DECIM``
+     - 1 <= D <= 8
+   * - 2
+     - ``HB``
+     - H <= 6
+   * - 3
+     - ``LOOP_RATE``
+     - 600 <= R x 2 x 2^H x D <= 120,000, so that the loop rate
+       600 MHz / (R x 2 x 2^H x D) lies between 5 kSPS and 1 MSPS
+   * - 4
+     - ``BAND``
+     - K >= 1, ``STEP_BINS`` <= K, ``INBAND_LO`` >= M and
+       ``INBAND_HI`` + M <= 1023, where
+       K = ``INBAND_HI`` - ``INBAND_LO`` - 2M
+   * - 5
+     - ``LIMITS``
+     - ``FMIN`` < ``FMAX``, as signed 64-bit numbers
+
+K is the in-band width (``INBAND_HI`` - ``INBAND_LO`` + 1 bins) minus the
+signal window (2M + 1 bins), so the band check says that the sweep step is no
+larger than that and that the window fits inside the spectrum at both band
+edges. For example, with in-band bins 256 to 767 and M = 1, K is 509 and
+``STEP_BINS`` may be 0 to 509. ``BIN_FREQ`` is not checked against R, H and
+D. The host writes round(2^38 / (R x 2 x 2^H x D)), for example 458,129,845
+(1B4E81B5) for the reset set at 1 MSPS.
+
+The checks take two clocks after a shadow write, and a COMMIT or a read of
+``SHADOW_CHECK`` always comes later than that, so both reflect every write
+whose access clock came before them.
+
+Register map
+------------
+
+All registers are 32 bits wide at word-aligned byte offsets. Values wider
+than 32 bits are split into a ``_LO`` register (bits 31:0) and a ``_HI``
+register (bits 63:32). Reset values are given in hexadecimal. The field
+formats of the unit settings are those of the unit pages named in each
+table.
+
+Summary
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - Register map version
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - ``ENABLE``
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - Commit the shadow set
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - Sequencer, NCO owner, lock, pending set
+   * - 0x014
+     - ``FLAGS``
+     - W1C
+     - Sticky event flags
+   * - 0x018
+     - ``AGC_STATUS``
+     - RO
+     - AGC gain
+   * - 0x01C
+     - ``TRK_STATUS``
+     - RO
+     - Lock metric and phase error
+   * - 0x020, 0x024
+     - ``NCO_FREQ_LO``, ``NCO_FREQ_HI``
+     - RO
+     - NCO frequency
+   * - 0x028
+     - ``NCO_RATE``
+     - RO
+     - NCO rate
+   * - 0x030, 0x034
+     - ``ACQ_FREQ_LO``, ``ACQ_FREQ_HI``
+     - RO
+     - Last verified frequency
+   * - 0x038
+     - ``ACQ_PEAK``
+     - RO
+     - Last acquisition event, peak bin and fraction
+   * - 0x03C
+     - ``ACQ_METRIC``
+     - RO
+     - Peak-to-noise and sweep count of the last event
+   * - 0x040
+     - ``SHADOW_CHECK``
+     - RO
+     - Commit checks on the shadow set
+   * - 0x044
+     - ``ACQ_OFFSET``
+     - RO
+     - Line offset of the last acquisition event
+   * - 0x100 to 0x11C
+     - ``FE_*``
+     - RW
+     - Front-end settings
+   * - 0x120
+     - ``DEC_CFG``
+     - RW
+     - Halfband count and FIR decimation
+   * - 0x140 to 0x160
+     - ``TRK_*``
+     - RW
+     - Tracking loop settings
+   * - 0x180, 0x184
+     - ``AGC_*``
+     - RW
+     - AGC settings
+   * - 0x1A0 to 0x1B8
+     - ``ACQ_*``
+     - RW
+     - Acquisition settings
+   * - 0x1E0 to 0x1F4
+     - ``SEQ_*``
+     - RW
+     - Sequencer settings and host NCO values
+   * - 0x200 to 0x2F8
+     - ``DEC_COEF0`` to ``DEC_COEF62``
+     - RW
+     - Programmable FIR coefficients
+
+Every offset not listed in the tables below is unmapped (for example 0x02C,
+0x048, 0x10C, 0x2FC and everything from 0x300 up).
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 10 42
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - ``ID``
+     - 4D425452
+     - ASCII "MBTR"
+   * - 0x004
+     - ``VERSION``
+     - 31:0
+     - ``VERSION``
+     - 00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CONTROL``
+     - 0
+     - ``ENABLE``
+     - 0
+     - Live, not shadowed. Rising: the sequencer leaves IDLE for SEARCH.
+       Falling: it returns to IDLE from any state.
+   * - 0x00C
+     - ``COMMIT``
+     - 0
+     - ``GO``
+     - 0
+     - Write 1 to check the shadow set and commit it. Writing 0 does nothing.
+   * - 0x00C
+     - ``COMMIT``
+     - 1
+     - ``RESTART``
+     - 0
+     - With ``GO``: make this a restart commit even if no restart-class
+       register was written
+
+``CONTROL`` acts in the clock after its access clock. Setting ``ENABLE`` while
+the sequencer is in IDLE also loads the host NCO values (see
+:doc:`control`). Writing the value it already has does nothing.
+
+Status
+~~~~~~
+
+Status registers are live: a read returns the value in the access clock. Each
+64-bit value is read coherently through its ``_LO`` register. A read of
+``NCO_FREQ_LO`` captures the whole frequency and the rate in that same clock.
+A later read of ``NCO_FREQ_HI`` or ``NCO_RATE`` returns the captured upper
+half and rate, not the live ones, until the next read of ``NCO_FREQ_LO``.
+``ACQ_FREQ_LO`` does the same for ``ACQ_FREQ_HI``. Before the first ``_LO``
+read after reset the captured values are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 18 8 40
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x010
+     - ``STATUS``
+     - 2:0
+     - ``STATE``
+     - 0
+     - Sequencer state: 0 IDLE, 1 SEARCH, 2 VERIFY, 3 FLL, 4 PLL,
+       5 HOLDOVER, 6 REACQUIRE
+   * -
+     -
+     - 5:4
+     - ``OWNER``
+     - 0
+     - NCO owner: 0 host, 1 acquisition, 2 tracking, 3 holdover
+   * -
+     -
+     - 8
+     - ``FLL_CONVERGED``
+     - 0
+     - From the tracking unit
+   * -
+     -
+     - 9
+     - ``HANDOVER_DONE``
+     - 0
+     - From the tracking unit
+   * -
+     -
+     - 10
+     - ``PLL_LOCKED``
+     - 0
+     - From the tracking unit
+   * -
+     -
+     - 11
+     - ``AGC_FROZEN``
+     - 0
+     - From the AGC
+   * -
+     -
+     - 12
+     - ``ACQ_BUSY``
+     - 0
+     - From the acquisition unit
+   * -
+     -
+     - 13
+     - ``ACQ_VERIFYING``
+     - 0
+     - From the acquisition unit
+   * -
+     -
+     - 16
+     - ``LIVE_PENDING``
+     - 0
+     - A committed live-class set waits for a loop-sample boundary
+   * -
+     -
+     - 31:24
+     - ``RECOVERY_COUNT``
+     - 0
+     - PLL-to-FLL returns counted against the recovery budget, held at 255
+       when larger
+   * - 0x018
+     - ``AGC_STATUS``
+     - 15:0
+     - ``GAIN_LOG2``
+     - 0
+     - Applied AGC gain, log2 in Q8.8
+   * - 0x01C
+     - ``TRK_STATUS``
+     - 15:0
+     - ``LOCK_METRIC``
+     - 0
+     - Running average of normalized I, signed Q1.15
+   * -
+     -
+     - 31:16
+     - ``PHASE_ERROR``
+     - 0
+     - Last phase discriminator output, signed Q1.15 of pi
+   * - 0x020
+     - ``NCO_FREQ_LO``
+     - 31:0
+     - ``FREQ[31:0]``
+     - 0
+     - NCO frequency, signed 48.16 in units of 600 MHz / 2^48. Read
+       captures ``FREQ[63:32]`` and ``RATE``.
+   * - 0x024
+     - ``NCO_FREQ_HI``
+     - 31:0
+     - ``FREQ[63:32]``
+     - 0
+     - Captured at the last ``NCO_FREQ_LO`` read
+   * - 0x028
+     - ``NCO_RATE``
+     - 31:0
+     - ``RATE``
+     - 0
+     - Signed, 2^-16 frequency LSB per sample. Captured at the last
+       ``NCO_FREQ_LO`` read.
+   * - 0x030
+     - ``ACQ_FREQ_LO``
+     - 31:0
+     - ``FREQ[31:0]``
+     - 0
+     - Absolute NCO frequency of the last verified line. Read captures
+       ``FREQ[63:32]``.
+   * - 0x034
+     - ``ACQ_FREQ_HI``
+     - 31:0
+     - ``FREQ[63:32]``
+     - 0
+     - Captured at the last ``ACQ_FREQ_LO`` read
+   * - 0x038
+     - ``ACQ_PEAK``
+     - 9:0
+     - ``PEAK_BIN``
+     - 0
+     - Peak bin of the last event, natural order, 512 is DC
+   * -
+     -
+     - 14:12
+     - ``EVENT``
+     - 0
+     - Kind of the last event: 1 candidate, 2 verified, 3 rejected,
+       4 sweep end
+   * -
+     -
+     - 31:16
+     - ``FRAC_BIN``
+     - 0
+     - Interpolated offset from the peak bin, signed, 1/64 bin
+   * - 0x03C
+     - ``ACQ_METRIC``
+     - 15:0
+     - ``PEAK_LOG2``
+     - 0
+     - Window power over noise density, log2 Q8.8
+   * -
+     -
+     - 31:16
+     - ``SWEEP_COUNT``
+     - 0
+     - Sweep count reported with the last event
+   * - 0x040
+     - ``SHADOW_CHECK``
+     - 5:0
+     - ``FAIL``
+     - 0
+     - One bit per commit check that the shadow set fails now, numbered as
+       in the check table. Zero means a COMMIT would be accepted.
+   * - 0x044
+     - ``ACQ_OFFSET``
+     - 31:0
+     - ``LINE_OFFSET``
+     - 0
+     - Offset of the line from the search frame in bins, signed, sign
+       extended from 20 bits
+
+``ACQ_FREQ`` is captured from the acquisition unit at every verified event.
+``ACQ_PEAK``, ``ACQ_METRIC`` and ``ACQ_OFFSET`` are captured at every
+acquisition event of any kind (candidate, verified, rejected, sweep end), all
+fields in the same clock. The acquisition unit holds its result fields between
+events, so a sweep end repeats the peak of the event before it.
+
+Flags
+~~~~~
+
+``FLAGS`` at 0x014 holds sticky flags, all reset to zero. An event sets its
+flag, and writing 1 to the bit clears it. A flag whose event arrives in the
+same clock as its clear stays set. Saturation bits are set by the front end's
+pulses directly and by the flags of each loop-rate set that the decimation
+chain and the AGC deliver.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Field
+     - Set by
+   * - 0
+     - ``SAT_MIXER``
+     - Mixer output saturated
+   * - 1
+     - ``SAT_CIC_COMB``
+     - CIC comb output saturated
+   * - 2
+     - ``SAT_CIC_GAIN``
+     - CIC gain correction saturated
+   * - 3
+     - ``SAT_COMP_FIR``
+     - Compensating FIR saturated
+   * - 4
+     - ``SAT_HALFBAND1``
+     - First halfband saturated
+   * - 5
+     - ``SAT_HALFBAND``
+     - Shared halfband engine saturated
+   * - 6
+     - ``SAT_PROG_FIR``
+     - Programmable FIR saturated
+   * - 7
+     - ``SAT_AGC``
+     - AGC output saturated
+   * - 8
+     - ``VALID_GAP``
+     - ``adc_valid_i`` was low for a clock outside reset
+   * - 9
+     - ``CLAMP_HIT``
+     - The NCO reached a tracking limit, or the steering clamped a loaded
+       frequency to a limit
+   * - 10
+     - ``COMMIT_REFUSED``
+     - A COMMIT was refused
+   * - 11
+     - ``INTEGRATOR_SAT``
+     - A tracking loop integrator saturated
+   * - 12
+     - ``PPS``
+     - A rising edge of ``pps_i`` was seen
+
+Front end
+~~~~~~~~~
+
+Field formats are in :doc:`frontend`. The reset values of the CIC fields are
+those of the formulas there for R = 75.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 16 14 10 26
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Class
+     - Description
+   * - 0x100
+     - ``FE_CIC``
+     - 9:0
+     - ``CIC_RATIO``
+     - 04B
+     - restart
+     - CIC ratio R, 16 to 1000
+   * -
+     -
+     - 21:16
+     - ``CIC_SHIFT``
+     - 12
+     - restart
+     - Left shift of the mixer output
+   * - 0x104
+     - ``FE_CIC_GAIN``
+     - 17:0
+     - ``CIC_GAIN``
+     - 39EAB
+     - restart
+     - Gain correction, unsigned 1.17
+   * - 0x108
+     - ``FE_PHASE``
+     - 23:0
+     - ``PHASE_WORD``
+     - 000000
+     - live
+     - Phase offset added to the top of the NCO phase
+   * - 0x110
+     - ``FE_FMIN_LO``
+     - 31:0
+     - ``LIMIT_LO[31:0]``
+     - 00000000
+     - live
+     - Lower tracking limit, NCO frequency units
+   * - 0x114
+     - ``FE_FMIN_HI``
+     - 31:0
+     - ``LIMIT_LO[63:32]``
+     - 80000000
+     - live
+     -
+   * - 0x118
+     - ``FE_FMAX_LO``
+     - 31:0
+     - ``LIMIT_HI[31:0]``
+     - FFFFFFFF
+     - live
+     - Upper tracking limit, NCO frequency units
+   * - 0x11C
+     - ``FE_FMAX_HI``
+     - 31:0
+     - ``LIMIT_HI[63:32]``
+     - 7FFFFFFF
+     - live
+     -
+
+Decimation chain
+~~~~~~~~~~~~~~~~
+
+Field formats are in :doc:`decimation`. At reset the FIR is a pure delay
+(coefficient 31 is 1FFFF, the largest positive 1.17 value, the others zero),
+and with R = 75, H = 2 and D = 1 the reset set gives a loop rate of 1 MSPS and
+passes every commit check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 16 12 10 26
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Class
+     - Description
+   * - 0x120
+     - ``DEC_CFG``
+     - 2:0
+     - ``HB_COUNT``
+     - 2
+     - restart
+     - Active halfbands H, 0 to 6
+   * -
+     -
+     - 11:8
+     - ``FIR_DECIM``
+     - 1
+     - restart
+     - FIR decimation D, 1 to 8
+   * - 0x200 + 4k
+     - ``DEC_COEFk``
+     - 17:0
+     - ``FIR_COEF[k]``
+     - see above
+     - restart
+     - Coefficient k of 63 (k = 0 to 62), signed 1.17
+
+Tracking and AGC
+~~~~~~~~~~~~~~~~
+
+Field formats are in :doc:`tracking`. Every field here is live class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 22 10 32
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x140
+     - ``TRK_SUM``
+     - 3:0
+     - ``FLL_SUM_LOG2``
+     - 0
+     - log2 of the FLL coherent sum length
+   * -
+     -
+     - 11:8
+     - ``PLL_SUM_LOG2``
+     - 0
+     - log2 of the PLL coherent sum length
+   * -
+     -
+     - 16
+     - ``PLL_THIRD_ORDER``
+     - 0
+     - 1 selects the third-order PLL
+   * -
+     -
+     - 23:20
+     - ``LOCK_AVG_SHIFT``
+     - 0
+     - Lock average time constant
+   * - 0x144
+     - ``TRK_FLL_C1``
+     - 31:0
+     - ``FLL_C1``
+     - 0
+     - FLL coefficient 1, signed
+   * - 0x148
+     - ``TRK_FLL_C2``
+     - 31:0
+     - ``FLL_C2``
+     - 0
+     - FLL coefficient 2, signed
+   * - 0x14C
+     - ``TRK_PLL_C1``
+     - 31:0
+     - ``PLL_C1``
+     - 0
+     - PLL coefficient 1, signed
+   * - 0x150
+     - ``TRK_PLL_C2``
+     - 31:0
+     - ``PLL_C2``
+     - 0
+     - PLL coefficient 2, signed
+   * - 0x154
+     - ``TRK_PLL_C3``
+     - 31:0
+     - ``PLL_C3``
+     - 0
+     - PLL coefficient 3, signed
+   * - 0x158
+     - ``TRK_HANDOVER``
+     - 15:0
+     - ``HANDOVER_UPDATES``
+     - 0
+     - Updates with the FLL error added to the PLL
+   * - 0x15C
+     - ``TRK_FLL_CONV``
+     - 15:0
+     - ``FLL_CONV_THRESH``
+     - 0
+     - FLL convergence threshold
+   * -
+     -
+     - 31:16
+     - ``FLL_CONV_DWELL``
+     - 0
+     - FLL convergence dwell
+   * - 0x160
+     - ``TRK_LOCK``
+     - 15:0
+     - ``LOCK_THRESH``
+     - 0
+     - Lock threshold
+   * -
+     -
+     - 31:16
+     - ``UNLOCK_THRESH``
+     - 0
+     - Unlock threshold
+   * - 0x180
+     - ``AGC_TARGET``
+     - 15:0
+     - ``TARGET``
+     - 0
+     - Carrier power per sample after the AGC, log2 Q8.8
+   * -
+     -
+     - 19:16
+     - ``LOOP_SHIFT``
+     - 0
+     - AGC loop gain is 2^-``LOOP_SHIFT``
+   * - 0x184
+     - ``AGC_GAIN_CFG``
+     - 15:0
+     - ``GAIN_INIT``
+     - 0
+     - log2 gain loaded at an AGC reset, Q8.8
+   * -
+     -
+     - 31:16
+     - ``GAIN_MAX``
+     - 0
+     - Largest log2 gain, Q8.8
+
+Acquisition
+~~~~~~~~~~~
+
+Field formats are in :doc:`acquisition`. Every field here is restart class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 22 10 32
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x1A0
+     - ``ACQ_BIN_FREQ``
+     - 31:0
+     - ``BIN_FREQ``
+     - 1B4E81B5
+     - One bin in NCO frequency LSBs (600 MHz / 2^48)
+   * - 0x1A4
+     - ``ACQ_STEP``
+     - 9:0
+     - ``STEP_BINS``
+     - 000
+     - Sweep step in bins
+   * -
+     -
+     - 23:16
+     - ``EXCL_BINS``
+     - 00
+     - Half width of an exclusion entry in bins
+   * -
+     -
+     - 31:24
+     - ``EXCL_SWEEPS``
+     - 00
+     - Sweep ends an exclusion entry lives, 0 disables the list
+   * - 0x1A8
+     - ``ACQ_SPAN``
+     - 7:0
+     - ``SPAN_STEPS``
+     - 00
+     - Steps on each side of the centre
+   * -
+     -
+     - 15:8
+     - ``NARROW_STEPS``
+     - 00
+     - Steps on each side in a narrow search
+   * -
+     -
+     - 23:16
+     - ``N_SPECTRA_M1``
+     - 00
+     - Spectra averaged per step, minus one
+   * -
+     -
+     - 31:24
+     - ``N_VERIFY_M1``
+     - 00
+     - Spectra averaged in verification, minus one
+   * - 0x1AC
+     - ``ACQ_RATE``
+     - 31:0
+     - ``SEARCH_RATE``
+     - 0
+     - NCO rate loaded at a wide start, signed
+   * - 0x1B0
+     - ``ACQ_BAND``
+     - 9:0
+     - ``INBAND_LO``
+     - 000
+     - First in-band bin, natural order, 512 is DC
+   * -
+     -
+     - 25:16
+     - ``INBAND_HI``
+     - 3FF
+     - Last in-band bin
+   * -
+     -
+     - 29:28
+     - ``WINDOW_HALF``
+     - 0
+     - M, the signal window is 2M + 1 bins
+   * - 0x1B4
+     - ``ACQ_SETTLE``
+     - 15:0
+     - ``SETTLE``
+     - 0000
+     - Loop samples dropped after an NCO write
+   * -
+     -
+     - 23:16
+     - ``VERIFY_WINDOW``
+     - 00
+     - Largest distance of a verified peak from bin 512
+   * - 0x1B8
+     - ``ACQ_THRESH``
+     - 15:0
+     - ``CAND_THRESH``
+     - 0000
+     - Candidate threshold, log2 Q8.8
+   * -
+     -
+     - 31:16
+     - ``VERIFY_THRESH``
+     - 0000
+     - Verification threshold, log2 Q8.8
+
+Sequencer
+~~~~~~~~~
+
+Every field here is live class. The units of the waits are described in
+:doc:`control`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 20 10 32
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x1E0
+     - ``SEQ_NOMINAL_LO``
+     - 31:0
+     - ``NOMINAL[31:0]``
+     - 0
+     - Host NCO frequency and search centre, NCO frequency units
+   * - 0x1E4
+     - ``SEQ_NOMINAL_HI``
+     - 31:0
+     - ``NOMINAL[63:32]``
+     - 0
+     -
+   * - 0x1E8
+     - ``SEQ_NOMINAL_RATE``
+     - 31:0
+     - ``NOMINAL_RATE``
+     - 0
+     - Host NCO rate, NCO rate units, signed
+   * - 0x1EC
+     - ``SEQ_TIMEOUT``
+     - 15:0
+     - ``VERIFY_TIMEOUT``
+     - 0010
+     - VERIFY wait, units of 1,024 loop samples
+   * -
+     -
+     - 31:16
+     - ``FLL_TIMEOUT``
+     - 0400
+     - FLL wait, tracking updates
+   * - 0x1F0
+     - ``SEQ_PLL``
+     - 15:0
+     - ``PLL_TIMEOUT``
+     - 0400
+     - PLL wait for first lock, tracking updates
+   * -
+     -
+     - 31:16
+     - ``LOCK_DWELL``
+     - 0400
+     - Lock time that clears the recovery budget, tracking updates
+   * - 0x1F4
+     - ``SEQ_RECOVERY``
+     - 7:0
+     - ``RECOVERY_BUDGET``
+     - 04
+     - PLL-to-FLL returns allowed before the sequencer falls back to
+       SEARCH
+
+Host NCO values
+---------------
+
+The host drives the NCO only while the sequencer is in IDLE. It does so
+through the nominal frequency and rate, which are loaded into the NCO (load
+mode, both words, clamped to the tracking limits) in two cases: an accepted
+COMMIT whose access clock finds the sequencer in IDLE, and a write that sets
+``ENABLE`` while the sequencer is in IDLE. In the second case the load happens
+before the sequencer leaves IDLE. Outside IDLE a COMMIT changes no NCO value,
+and the new nominal frequency is used as the search centre from the next
+search onward. When the sequencer returns to IDLE from any other state, the
+NCO keeps its last frequency and its rate is set to zero, so it stays there.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - COMMIT access clock equal to a loop-sample boundary
+     - The boundary applies only a live set that was pending before it. The
+       new live set is applied at the next boundary.
+   * - Two COMMITs before a boundary
+     - The later live set replaces the earlier one whole.
+   * - Restart commit while the sequencer runs
+     - Flush, then SEARCH from any state. A restart commit in IDLE only
+       flushes.
+   * - Host NCO values while another unit owns the NCO
+     - Not loaded. Only the search centre changes.
+   * - NCO write by a unit that is not the owner
+     - Dropped. The owner is judged in the clock in which the write reaches
+       the steering (see :doc:`control`).
+   * - ``ENABLE`` cleared during an FFT or a sweep
+     - The sequencer enters IDLE, the acquisition unit is cancelled and
+       reports no event for the interrupted spectrum, and the NCO stays at
+       its last frequency with zero rate.
+   * - ``ENABLE`` cleared in the same clock as an acquisition or tracking
+       event or a timeout
+     - IDLE wins.
+   * - Restart commit in the same clock as a sequencer event
+     - SEARCH wins.
+   * - Flag event and W1C clear of that flag in one clock
+     - The flag stays set.
+   * - ``NCO_FREQ_HI`` read without a ``NCO_FREQ_LO`` read before it
+     - Returns the value captured at the last ``NCO_FREQ_LO`` read.
+   * - Write to a configuration register after a COMMIT and before the
+       boundary that applies it
+     - Changes only the shadow set. The pending set is the one checked and
+       accepted by the COMMIT.

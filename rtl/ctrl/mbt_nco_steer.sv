@@ -1,0 +1,138 @@
+// NCO steering mux. Only the unit that owns the NCO in the current state gets
+// its writes through, and writes of every other unit are dropped. A loaded
+// frequency is clamped to the tracking limits in two stages, with the 64-bit
+// compares split into halves. Entering host ownership zeroes the rate, so the
+// NCO stays at the frequency it had.
+module mbt_nco_steer
+  import mbt_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  nco_owner_e owner_i,
+    input  nco_cmd_t   host_cmd_i,
+    input  nco_cmd_t   acq_cmd_i,
+    input  nco_cmd_t   track_cmd_i,
+    input  nco_cmd_t   holdover_cmd_i,
+    input  freq_t      limit_lo_i,
+    input  freq_t      limit_hi_i,
+    output nco_cmd_t   nco_cmd_o,
+    output logic       clamp_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned HALF_W = FREQ_W / 2;
+
+  nco_owner_e owner_prev_q;
+  nco_cmd_t   selected;
+  nco_cmd_t   freeze_cmd;
+  logic       freeze;
+
+  // Owner select
+  assign freeze = owner_i == OWNER_HOST && owner_prev_q != OWNER_HOST;
+
+  always_comb begin
+    freeze_cmd         = '0;
+    freeze_cmd.valid   = 1'b1;
+    freeze_cmd.mode    = NCO_LOAD;
+    freeze_cmd.rate_en = 1'b1;
+  end
+
+  always_comb begin
+    unique case (owner_i)
+      OWNER_HOST: selected = host_cmd_i.valid ? host_cmd_i : (freeze ? freeze_cmd : '0);
+      OWNER_ACQ: selected = acq_cmd_i;
+      OWNER_TRACK: selected = track_cmd_i;
+      default: selected = holdover_cmd_i;
+    endcase
+  end
+
+  // Stage 1: half compares against both limits
+  nco_cmd_t cmd_q;
+  freq_t    limit_lo_q;
+  freq_t    limit_hi_q;
+  logic     lo_upper_lt_q;
+  logic     lo_upper_eq_q;
+  logic     lo_lower_lt_q;
+  logic     hi_upper_gt_q;
+  logic     hi_upper_eq_q;
+  logic     hi_lower_gt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_prev_q  <= OWNER_HOST;
+      cmd_q         <= '0;
+      limit_lo_q    <= '0;
+      limit_hi_q    <= '0;
+      lo_upper_lt_q <= 1'b0;
+      lo_upper_eq_q <= 1'b0;
+      lo_lower_lt_q <= 1'b0;
+      hi_upper_gt_q <= 1'b0;
+      hi_upper_eq_q <= 1'b0;
+      hi_lower_gt_q <= 1'b0;
+    end else begin
+      owner_prev_q <= owner_i;
+      cmd_q <= selected;
+      limit_lo_q <= limit_lo_i;
+      limit_hi_q <= limit_hi_i;
+      lo_upper_lt_q <= $signed(
+          selected.freq[FREQ_W-1:HALF_W]
+      ) < $signed(
+          limit_lo_i[FREQ_W-1:HALF_W]
+      );
+      lo_upper_eq_q <= selected.freq[FREQ_W-1:HALF_W] == limit_lo_i[FREQ_W-1:HALF_W];
+      lo_lower_lt_q <= selected.freq[HALF_W-1:0] < limit_lo_i[HALF_W-1:0];
+      hi_upper_gt_q <= $signed(
+          selected.freq[FREQ_W-1:HALF_W]
+      ) > $signed(
+          limit_hi_i[FREQ_W-1:HALF_W]
+      );
+      hi_upper_eq_q <= selected.freq[FREQ_W-1:HALF_W] == limit_hi_i[FREQ_W-1:HALF_W];
+      hi_lower_gt_q <= selected.freq[HALF_W-1:0] > limit_hi_i[HALF_W-1:0];
+    end
+  end
+
+  // Stage 2: clamp a loaded frequency
+  logic below;
+  logic above;
+  logic clamp;
+
+  assign below = lo_upper_lt_q || (lo_upper_eq_q && lo_lower_lt_q);
+  assign above = hi_upper_gt_q || (hi_upper_eq_q && hi_lower_gt_q);
+  assign clamp = cmd_q.valid && cmd_q.mode == NCO_LOAD && cmd_q.freq_en && (below || above);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nco_cmd_o <= '0;
+      clamp_o   <= 1'b0;
+    end else begin
+      nco_cmd_o <= cmd_q;
+      if (clamp) begin
+        nco_cmd_o.freq <= below ? limit_lo_q : limit_hi_q;
+      end
+      clamp_o <= clamp;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------
+  logic [3:0] taken;
+
+  assign taken = {
+    owner_i == OWNER_HOLDOVER && holdover_cmd_i.valid,
+    owner_i == OWNER_TRACK && track_cmd_i.valid,
+    owner_i == OWNER_ACQ && acq_cmd_i.valid,
+    owner_i == OWNER_HOST && (host_cmd_i.valid || freeze)
+  };
+
+  `MBT_ASSERT(one_owner_a, $onehot0(taken), clk_i, rst_ni)
+  `MBT_ASSERT(only_owner_passes_a, selected.valid == (taken != '0), clk_i, rst_ni)
+  `MBT_ASSERT(load_inside_limits_a,
+              (nco_cmd_o.valid && nco_cmd_o.mode == NCO_LOAD && nco_cmd_o.freq_en && $signed
+              ($past(limit_lo_q)) <= $signed($past(limit_hi_q))) |-> ($signed(nco_cmd_o.freq)
+              >= $signed($past(limit_lo_q)) && $signed(nco_cmd_o.freq) <= $signed
+              ($past(limit_hi_q))), clk_i, rst_ni)
+  `MBT_ASSERT_KNOWN(cmd_valid_known_a, nco_cmd_o.valid, clk_i, rst_ni)
+
+endmodule
