@@ -4,3 +4,4 @@ mbt_sync.sv
 mbt_reset_sync.sv
 mbt_round_sat.sv
 mbt_ram_sp.sv
+mbt_divider.sv

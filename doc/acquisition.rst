@@ -1,0 +1,472 @@
+Acquisition
+===========
+
+The acquisition unit finds the carrier before the tracking loop takes over. It
+sweeps the NCO across the search span in steps, takes a 1,024-point spectrum of
+channel 0 at each step, and looks for a line that stands far enough above the
+noise density. A line that passes the candidate threshold is verified at once
+with fresh spectra taken with the NCO moved onto it. A verified line is handed
+over with its frequency interpolated to 1/64 bin, and the NCO is left on it.
+The line discrimination and noise-density estimate follow the method of
+*Receptor Digital para Medição de Balizas de Satélite*, section 3.1.3 (signal
+power from the strongest line and its neighbours, noise density from the
+remaining in-band lines, weighted mean for the frequency). Its constants are
+not used.
+
+The unit is ``mbt_acq`` (``rtl/acq/``). It contains the FFT engine
+(``mbt_fft``), the power accumulator (``mbt_spectrum_accum``), the on-the-fly
+peak search (``mbt_peak_search``), the threshold and interpolation arithmetic
+(``mbt_freq_interp``) and the sweep control. The shared iterative divider
+``mbt_divider`` sits in ``rtl/common/``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - 600 MHz clock, active-low asynchronous reset
+   * - ``cfg_i``
+     - in
+     - ``acq_cfg_t``
+     - configuration, sampled continuously (see the table below)
+   * - ``centre_i``
+     - in
+     - ``freq_t``
+     - search centre, the host nominal frequency
+   * - ``ctrl_i``
+     - in
+     - ``acq_ctrl_t``
+     - ``start`` and ``cancel`` pulses, ``narrow`` qualifies ``start``
+   * - ``set_i``
+     - in
+     - ``loop_set_t``
+     - normalized loop-rate sets, only channel 0 is used
+   * - ``nco_status_i``
+     - in
+     - ``nco_status_t``
+     - only ``freq`` is used
+   * - ``nco_cmd_o``
+     - out
+     - ``nco_cmd_t``
+     - one-clock writes to the NCO
+   * - ``status_o``
+     - out
+     - ``acq_status_t``
+     - events and results
+
+Configuration
+-------------
+
+The host keeps ``cfg_i`` stable while the unit is busy. Frequencies inside the
+unit are counted in bins of the 1,024-point spectrum, and ``bin_freq`` converts
+them to NCO units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``step_bins``
+     - unsigned 10 bits
+     - sweep step in bins, at most the in-band width minus the window, so
+       that a carrier between two steps lies wholly inside one of them
+   * - ``bin_freq``
+     - unsigned 32 bits
+     - width of one bin in NCO frequency LSBs (600 MHz / 2^48), that is
+       2^38 / (loop rate decimation from the ADC) rounded to an integer
+   * - ``span_steps``
+     - unsigned 8 bits
+     - steps each side of the centre in a wide search
+   * - ``narrow_steps``
+     - unsigned 8 bits
+     - steps each side in a narrow search (REACQUIRE)
+   * - ``search_rate``
+     - ``rate_t``
+     - NCO rate loaded at the start of a wide search
+   * - ``n_spectra_m1``
+     - unsigned 8 bits
+     - spectra averaged at a sweep step, minus one
+   * - ``n_verify_m1``
+     - unsigned 8 bits
+     - spectra averaged for a verification, minus one
+   * - ``window_half``
+     - 0 to 3
+     - M, the signal window is 2M+1 bins
+   * - ``inband_lo``, ``inband_hi``
+     - bin numbers
+     - first and last in-band bin, inside the programmable FIR passband
+   * - ``settle``
+     - unsigned 16 bits
+     - loop samples dropped after every NCO write
+   * - ``cand_thresh``
+     - unsigned Q8.8 log2
+     - candidate threshold on the window-to-noise-density ratio
+   * - ``verify_thresh``
+     - unsigned Q8.8 log2
+     - verification threshold on the same ratio
+   * - ``verify_window``
+     - unsigned 8 bits
+     - largest distance in bins of the verified peak from bin 512
+   * - ``excl_bins``
+     - unsigned 8 bits
+     - half-width of an exclusion entry in bins
+   * - ``excl_sweeps``
+     - unsigned 8 bits
+     - sweep ends an exclusion entry lives, 0 disables the list
+
+The host must keep ``inband_hi - inband_lo + 1 > 2M + 1``,
+``inband_lo >= M`` and ``inband_hi <= 1023 - M``. Products of a bin count and
+``bin_freq`` must fit in a ``freq_t`` (shifted left by 16), which holds for any
+span of plus or minus 1 MHz.
+
+Spectrum bins
+-------------
+
+Bins are numbered in natural frequency order. Bin ``b`` (0 to 1023) holds the
+DFT coefficient ``X[k]`` with ``k = (b + 512) mod 1024``, so bin 512 is DC,
+bin 0 is the negative Nyquist frequency and bin 1023 is +511 bins. The line in
+bin ``b`` sits at
+
+::
+
+    f = f_NCO + (b - 512) x bin_freq
+
+in NCO LSBs, where ``f_NCO`` is the NCO frequency during the capture. For
+example, at a 1 MSPS loop rate a bin is 976.6 Hz and bin 600 is 85.9 kHz
+above the NCO.
+
+Sample capture
+--------------
+
+Every spectrum starts with a capture of 1,024 samples. The capture takes
+``set_i.ch[0]`` of each set with ``set_i.valid`` high. After each NCO write it
+drops ``settle`` valid sets, counted from the clock after the one on which the
+write is on ``nco_cmd_o``, then stores the next 1,024. Spectra after the first at one NCO position
+(when N is more than 1) follow without a settle. Sets that arrive while a
+transform, an accumulation pass or a decision is running are dropped, and the
+next capture starts with the first valid set after the engine is free.
+
+Each 24-bit component is reduced to 18 bits by a right shift of 6 with
+convergent rounding (round half to even) and saturation to
+``[-131072, 131071]``. Sample ``n`` of the capture (0 to 1023) is written to
+FFT RAM address ``n``.
+
+FFT
+---
+
+The transform is a 1,024-point radix-2² decimation in frequency with the kernel
+``e^{-j 2 pi n k / N}`` and no normalization other than the block scaling. It
+runs in place in one 1,024 x 36-bit RAM behind ``mbt_ram_sp`` (18-bit real
+part in bits 35:18, 18-bit imaginary part in bits 17:0). The input is in
+natural order and the output is in bit-reversed order: ``X[k]`` is at address
+``bitrev10(k)``.
+
+There are five passes, ``s = 0`` to 4. Pass ``s`` has a quarter span
+``Q = 4^(4-s)`` and 256 groups. Group ``g`` (0 to 255) takes four points at
+addresses ``a_p = base + p Q`` (``p`` = 0 to 3), where ``j = g mod Q`` and
+``base = 4 Q floor(g / Q) + j``. In bits, ``a_p`` is ``g`` with ``p`` inserted
+at bit ``2(4-s)``. One radix-2² butterfly computes, in full precision::
+
+    a0 = x0 + x2,  a2 = x0 - x2,  a1 = x1 + x3,  a3 = x1 - x3
+
+    b3 = -j a3 = (Im a3, -Re a3)
+
+    y0 = a0 + a1,  y1 = a0 - a1,  y2 = a2 + b3,  y3 = a2 - b3
+
+Output ``y_p`` is multiplied by the twiddle ``W = cos t - j sin t`` with
+``t = 2 pi e / 1024`` and ``e = d(p) (j 4^s mod 256)``, where
+``d = (0, 2, 1, 3)`` for ``p = (0, 1, 2, 3)``, and written back to ``a_p``.
+In the last pass every twiddle is 1.
+
+Twiddles come from a constant quarter-wave table
+``T[r] = round(65536 cos(2 pi r / 1024))``, ``r`` = 0 to 256. With
+``e = 256 q + r``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - C (cos)
+     - S (sin)
+   * - 0
+     - ``T[r]``
+     - ``T[256-r]``
+   * - 1
+     - ``-T[256-r]``
+     - ``T[r]``
+   * - 2
+     - ``-T[r]``
+     - ``-T[256-r]``
+
+Each output component is
+
+::
+
+    Re z = rne((Re y C + Im y S) / 2^(16+sh))
+
+    Im z = rne((Im y C - Re y S) / 2^(16+sh))
+
+where ``rne`` rounds half to even and ``sh`` is the pass shift. Block floating
+point picks ``sh`` from ``A``, the largest component magnitude written by the
+previous pass (by the capture for pass 0): ``sh`` is 0 if ``A < 2^14``, 1 if
+``A < 2^15``, 2 if ``A < 2^16`` and 3 otherwise. The hardware takes ``A`` as
+the bitwise OR of the magnitudes, which gives the same leading one. Because a
+butterfly with its twiddle grows a component by at most 4 sqrt 2, the results
+always fit in 18 bits and no saturation is needed. A shift of up to 3 per pass
+is used for that reason, since a 45 degree twiddle can push a pass scaled by 2
+past full scale. The block exponent is ``E = sum of sh`` (0 to 15), and the
+spectrum is ``X[k] = 2^E X_RAM[k]`` up to rounding. A tone of amplitude 30,000
+plus noise gives a relative error near 2.5e-5 of the peak against a
+double-precision FFT.
+
+The engine uses one butterfly and one complex multiplier (four real multiplies
+in two register stages, then a carry-save sum and a chunked add). Every group
+takes eight RAM clocks: four reads, then the four writes of the group read
+before it. A pass is 257 such frames (2,056 clocks) and one set-up clock, in
+which the shift of the pass is taken from ``A`` of the whole previous pass. A
+transform therefore takes 5 x 2,057 + 2 = 10,287 clocks from start to done.
+
+Power accumulation
+------------------
+
+After each transform one accumulation pass reads the spectrum in natural bin
+order and adds the power into a 1,024 x 36-bit power RAM, also behind
+``mbt_ram_sp``. For bin ``b`` with ``X_RAM = (re, im)``::
+
+    P = re^2 + im^2
+
+    T = floor(P 4^(E_n - E_ref) / 256)
+
+where ``E_n`` is the block exponent of this spectrum and ``E_ref`` that of the
+first spectrum of the same average. The first spectrum writes ``S_b = T``,
+later ones write ``S_b + T``, both saturated at 2^36 - 1. N spectra (1 to 256)
+are averaged at a sweep step and ``n_verify_m1 + 1`` for a verification. The
+release sets N = 1 (one spectrum per sweep step); the path is the same for any
+N. The pass spends two clocks per bin because the power RAM has one port (a
+read and a write per bin).
+
+Peak and noise on the fly
+-------------------------
+
+The last accumulation pass of an average streams ``S_b``, in bin order, through
+the peak search. Nothing searches the RAM afterwards. The search keeps the last
+2M+1 values and forms the window sum centred on bin ``c``::
+
+    W_c = sum of S_{c+i}, i = -M .. M
+
+A centre is eligible when ``inband_lo + M <= c <= inband_hi - M`` and ``c`` is
+not inside an exclusion range (below). The peak is the eligible centre with the
+largest ``W_c``, the lowest ``c`` on a tie. The search also sums all in-band
+bins, ``I = sum of S_b`` for ``inband_lo <= b <= inband_hi``, and copies the
+2M+1 window values of the current peak.
+
+Thresholds
+----------
+
+The noise density is the in-band power less the peak window, over the
+remaining in-band bins::
+
+    rho = (I - W_c) / K,  with K = inband_hi - inband_lo + 1 - (2M + 1)
+
+The test statistic is the window power over the noise density, ``W_c / rho``,
+compared in the log2 domain so that no divide is needed::
+
+    metric = L(W_c) - L(I - W_c) + L(K)
+
+``L`` is a Q8.8 log2. For ``x >= 1`` with its leading one at bit ``p``, take
+the eight bits below the leading one as ``m`` (zero-filled on the right when
+``p < 8``) and ``L(x) = 256 p + LT[m]``, where
+``LT[m] = round(256 log2(1 + m/256))`` is a constant table. ``L(0) = 0``. The
+metric is signed. A step finds a candidate when a peak exists and
+``metric >= cand_thresh``. A verification passes when
+``|c - 512| <= verify_window`` and ``metric >= verify_thresh``. Both
+thresholds are unsigned Q8.8, so a ratio of 20 (13 dB) is ``0x0452``. Note that
+the window holds 2M+1 bins of noise too, so noise alone gives a ratio near
+2M+1 plus the spread of the largest window. No window function is applied
+before the FFT, so a strong line away from a bin centre leaks into the noise
+estimate. For a line 0.3 bin off centre with M = 1, about 12% of its power
+falls outside the window, so at a high SNR the metric approaches
+``log2(0.88 K / 0.12)``, about 12.5 (3,200 in Q8.8) for K = 797, however strong
+the line. Thresholds must be set well below that.
+
+Fractional bin
+--------------
+
+A verified peak is refined by the weighted mean of its window, computed with
+``mbt_divider``::
+
+    num = sum of i S_{c+i},  den = W_c,  i = -M .. M
+
+    sh = max(0, bitlen(den) - 20),  a = floor(128 |num| / 2^sh),
+    b = floor(den / 2^sh)
+
+    frac = sign(num) floor((floor(a / b) + 1) / 2)
+
+``frac`` is in 1/64 bin (at most 64M in magnitude) and is 0 when ``den`` is 0
+or M is 0. The line offset from the NCO is ``q = 64 (c - 512) + frac`` in
+1/64 bin, that is ``q x bin_freq x 2^10`` in ``freq_t`` units. The weighted
+mean is biased towards the peak bin for a carrier between bins (0.42 bin for a
+true 0.5 with M = 1), which the half-bin target allows.
+
+Sweep
+-----
+
+The sweep works relative to a frame frequency that moves at the search rate.
+At a wide start the unit loads the NCO with ``centre_i`` and
+``search_rate``. From then on every write is an add-mode write of a frequency
+offset only (``mode = NCO_ADD``, ``freq_en = 1``, ``rate_en = 0``), so the
+ramp is never lost and the NCO always sits at the frame plus a whole number of
+bins. The unit keeps that number, the NCO offset ``o``, and never needs the
+frame itself. A change of ``n`` bins is written as ``n x bin_freq x 2^16`` in
+``freq_t`` units, since the frequency word has 16 fraction bits. A narrow start (``start`` with ``narrow``, for REACQUIRE) takes
+the current NCO frequency and rate as the frame, and its first write is an
+add-mode write of zero, which starts the settle count.
+
+Steps go centre out, with index 0, +1, -1, +2, -2 up to +S and -S (S is
+``span_steps``, or ``narrow_steps`` in a narrow search). Step ``i`` sits at
+``o = i step_bins``. Every step begins with exactly one NCO write (the load at
+a wide start, otherwise an add-mode write of the offset change, which can be
+zero), then the settle, then N spectra and the decision.
+
+When a step has no candidate the sweep moves to the next step. After step -S
+the unit raises ``SWEEP_END``, increments ``sweep_count``, ages the exclusion
+list and starts the next sweep at step 0. It repeats until a line verifies or
+the host cancels.
+
+A candidate is verified at once. The unit raises ``CANDIDATE`` and writes the
+candidate offset ``(c - 512) bin_freq`` so that the line moves to bin 512.
+After the settle it averages ``n_verify_m1 + 1`` spectra and applies the
+verification test. On success it computes the fractional bin, writes the
+remaining offset ``q bin_freq 2^10`` so that the NCO sits on the line, waits
+64 clocks and raises ``VERIFIED``. The unit is then idle and the NCO is left
+on the line with the search rate still running. On failure it raises
+``REJECTED``, enters the candidate into the exclusion list and moves on to the
+step after the one that found it (after ``SWEEP_END`` if that was step -S).
+
+Exclusion list
+--------------
+
+The list has four entries. Each holds a candidate offset from the frame in
+bins, ``o + (c - 512)``, and a count. A rejected candidate is entered with
+count ``excl_sweeps`` (nothing is entered when ``excl_sweeps`` is 0). A free
+entry is used first, otherwise the entry with the lowest count, the lowest
+index on a tie. Every ``SWEEP_END`` decrements the counts, and an entry whose
+count reaches 0 is freed. An entry is therefore excluded for the rest of the
+sweep that rejected it and ``excl_sweeps - 1`` more sweeps. While the NCO
+offset is ``o``, an entry with offset ``x`` excludes the window centres
+
+::
+
+    x - excl_bins - o + 512 <= c <= x + excl_bins - o + 512
+
+in every spectrum, verification spectra included. A start clears the list.
+
+Sideband discrimination
+-----------------------
+
+A steady telemetry sideband can pass verification while the true carrier lies
+outside the band seen at that step. The rule for this case is as follows.
+After a line verifies at frame offset ``v``, the unit visits every sweep step
+whose in-band range overlaps ``v`` plus or minus a host-set sideband distance
+and that has not been searched since the start. It runs the candidate test in
+each with the verified line's window excluded and verifies every candidate it
+finds. It then hands over the verified line with the highest verification
+metric, the first one on a tie. This rule is not built in this release: the
+unit hands over the first line that verifies.
+
+Start, cancel and status
+------------------------
+
+``ctrl_i.cancel`` stops the unit at once. The engines abandon their work, no
+further NCO write or event is issued, and ``busy`` falls on the next clock. The
+NCO is left where it is. A ``start`` while busy restarts the unit as if cancel
+and start had come in turn. When ``start`` and ``cancel`` come in the same
+clock, cancel wins and start is ignored. A start clears ``sweep_count`` and the
+exclusion list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``event_kind``
+     - one-clock pulse of ``CANDIDATE``, ``VERIFIED``, ``REJECTED`` or
+       ``SWEEP_END``, otherwise ``NONE``
+   * - ``busy``
+     - high from the clock after a start until the clock of ``VERIFIED`` or a
+       cancel
+   * - ``verifying``
+     - high from ``CANDIDATE`` until the matching ``VERIFIED`` or
+       ``REJECTED``
+   * - ``freq``
+     - absolute NCO frequency of the line: at ``CANDIDATE`` and ``REJECTED``
+       ``F + (c - 512) bin_freq 2^16`` for the candidate, at ``VERIFIED``
+       ``F + q bin_freq 2^10``, where ``F`` is ``nco_status_i.freq`` on the
+       clock of the corresponding write
+   * - ``frac_bin``
+     - ``frac`` at ``VERIFIED``, 0 at the other events
+   * - ``peak_bin``
+     - peak centre ``c`` of the spectrum behind the event
+   * - ``peak_log2``
+     - ``metric`` of that spectrum, clamped to 0 below
+   * - ``line_offset``
+     - offset of the line from the frame in bins
+   * - ``sweep_count``
+     - completed sweeps since the start
+
+The result fields change only with an event and hold otherwise. ``SWEEP_END``
+changes only ``sweep_count``. ``CANDIDATE`` and ``REJECTED`` of one candidate
+report the same ``freq`` and ``line_offset``, and ``REJECTED`` reports the
+``peak_bin`` and ``peak_log2`` of the verification spectrum.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - Capture
+     - 1,024 valid sets, plus ``settle`` after a write
+   * - Transform
+     - 10,287
+   * - Accumulation pass
+     - 2,056 (two per bin plus 8 of latency)
+   * - Peak search after the last bin
+     - 5
+   * - Decision (noise, three logs, metric)
+     - 9
+   * - Fractional bin (weighted sum, scaling, divider)
+     - about 55
+   * - Offset product for an NCO write
+     - 31
+   * - Handover wait before ``VERIFIED``
+     - 64
+
+With sets fed on every clock, a sweep step with N = 1 and a settle of 16
+costs about 13,450 clocks. At a
+1 MSPS loop rate the capture alone takes 614,400 clocks, so the engine is idle
+98% of the time and one FFT buffer is enough.
+
+Divider
+-------
+
+``mbt_divider`` is an unsigned restoring divider with parameters
+``DIVIDEND_W`` and ``DIVISOR_W``. ``start_i`` is accepted when ``busy_o`` is
+low. The quotient (``DIVIDEND_W`` bits) and remainder are valid when
+``done_o`` pulses and hold until the next start. Each quotient bit takes
+``ceil((DIVISOR_W + 1) / 24)`` clocks, because the trial subtraction is split
+into 24-bit chunks, so a divide takes that times ``DIVIDEND_W`` clocks plus
+one. A divisor of 0 gives a quotient of all ones and the dividend as the
+remainder. The acquisition unit uses 29-bit dividends and 20-bit divisors (30
+clocks).

@@ -1,0 +1,6 @@
+mbt_acq_tables.sv
+mbt_fft.sv
+mbt_spectrum_accum.sv
+mbt_peak_search.sv
+mbt_freq_interp.sv
+mbt_acq.sv

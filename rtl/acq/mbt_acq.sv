@@ -1,0 +1,769 @@
+// Carrier acquisition. The NCO is stepped centre out across the span with
+// add-mode writes, so the search ramp keeps running, and at every step the
+// unit captures channel 0, runs the FFT and the power pass, and tests the best
+// window against the noise density. A candidate is verified at once with the
+// NCO moved onto it, a verified line is handed over with the NCO left on it,
+// and a rejected one goes into a four-entry exclusion list.
+module mbt_acq
+  import mbt_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  acq_cfg_t    cfg_i,
+    input  freq_t       centre_i,
+    input  acq_ctrl_t   ctrl_i,
+    // Only channel 0 of the set is used.
+    // verilator lint_off UNUSEDSIGNAL
+    input  loop_set_t   set_i,
+    // Only the frequency of the NCO status is used.
+    input  nco_status_t nco_status_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output nco_cmd_t    nco_cmd_o,
+    output acq_status_t status_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned SAMPLE_W = 18;
+  localparam int unsigned POWER_W = 36;
+  localparam int unsigned WINDOW_W = 40;
+  localparam int unsigned INBAND_W = 48;
+  localparam int unsigned EXCL_W = 22;
+  localparam int unsigned EXCL_ENTRIES = 4;
+  localparam int unsigned TAPS = 7;
+  localparam int unsigned METRIC_W = 18;
+  localparam int unsigned FRAC_W = 16;
+  localparam int unsigned MULT_W = OFFSET_W + 7;
+  localparam int unsigned CAPTURE_W = BIN_W + 1;
+  localparam int unsigned HANDOVER_CLOCKS = 64;
+  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned DC_BIN = FFT_POINTS / 2;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_LOAD,
+    ST_PRODUCT,
+    ST_WRITE,
+    ST_CAPTURE,
+    ST_FFT,
+    ST_ACCUM,
+    ST_PEAK,
+    ST_DECIDE,
+    ST_JUDGE,
+    ST_ADVANCE,
+    ST_HANDOVER
+  } acq_state_e;
+
+  typedef enum logic [1:0] {
+    MOVE_STEP,
+    MOVE_CANDIDATE,
+    MOVE_FINAL
+  } move_kind_e;
+
+  typedef struct packed {
+    logic                       valid;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [7:0]                 count;
+  } excl_entry_t;
+
+  function automatic logic [2*FREQ_W-1:0] csa(
+      input logic [FREQ_W-1:0] a, input logic [FREQ_W-1:0] b, input logic [FREQ_W-1:0] c);
+    csa = {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
+  endfunction
+
+  acq_state_e state_q;
+  move_kind_e move_kind_q;
+  logic       narrow_q;
+  logic       verifying_q;
+  logic       cancel;
+  logic       restart;
+  logic       abort;
+
+  assign cancel  = ctrl_i.cancel;
+  assign restart = ctrl_i.start && !ctrl_i.cancel;
+  assign abort   = cancel || restart;
+
+  // ---------------------------------------------------------------------------
+  // Capture
+  // ---------------------------------------------------------------------------
+  logic        [         15:0] settle_left_q;
+  logic        [CAPTURE_W-1:0] take_count_q;
+  logic        [CAPTURE_W-1:0] load_count_q;
+  logic                        take;
+  logic                        nco_write;
+  logic                        sample_valid;
+  logic                        sample_valid_im;
+  logic signed [ SAMPLE_W-1:0] sample_re;
+  logic signed [ SAMPLE_W-1:0] sample_im;
+  logic                        sat_re;
+  logic                        sat_im;
+  logic                        capture_full;
+
+  assign take = (state_q == ST_CAPTURE) && set_i.valid && (settle_left_q == '0) && !nco_write
+                && !take_count_q[CAPTURE_W-1] && !abort;
+  assign capture_full = load_count_q[CAPTURE_W-1];
+
+  mbt_round_sat #(
+      .IN_W (DATA_W),
+      .OUT_W(SAMPLE_W),
+      .SHIFT(DATA_W - SAMPLE_W)
+  ) u_round_re (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(take),
+      .data_i (set_i.ch[0].re),
+      .valid_o(sample_valid),
+      .data_o (sample_re),
+      .sat_o  (sat_re)
+  );
+
+  mbt_round_sat #(
+      .IN_W (DATA_W),
+      .OUT_W(SAMPLE_W),
+      .SHIFT(DATA_W - SAMPLE_W)
+  ) u_round_im (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(take),
+      .data_i (set_i.ch[0].im),
+      .valid_o(sample_valid_im),
+      .data_o (sample_im),
+      .sat_o  (sat_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engines
+  // ---------------------------------------------------------------------------
+  logic                       fft_start;
+  logic                       fft_busy;
+  logic                       fft_done;
+  logic        [         3:0] fft_exponent;
+  logic                       fft_read_en;
+  logic        [   BIN_W-1:0] fft_read_bin;
+  logic signed [SAMPLE_W-1:0] fft_re;
+  logic signed [SAMPLE_W-1:0] fft_im;
+  logic                       load_valid;
+
+  assign load_valid = sample_valid && (state_q == ST_CAPTURE) && !capture_full && !abort;
+
+  mbt_fft u_fft (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .abort_i     (abort),
+      .load_valid_i(load_valid),
+      .load_addr_i (load_count_q[BIN_W-1:0]),
+      .load_re_i   (sample_re),
+      .load_im_i   (sample_im),
+      .start_i     (fft_start),
+      .busy_o      (fft_busy),
+      .done_o      (fft_done),
+      .exponent_o  (fft_exponent),
+      .read_en_i   (fft_read_en),
+      .read_bin_i  (fft_read_bin),
+      .read_re_o   (fft_re),
+      .read_im_o   (fft_im)
+  );
+
+  logic [        7:0] spectra_q;
+  logic [        7:0] spectra_target;
+  logic               accum_start;
+  logic               accum_busy;
+  logic               accum_done;
+  logic               last_spectrum;
+  logic               bin_valid;
+  logic [  BIN_W-1:0] bin;
+  logic [POWER_W-1:0] bin_power;
+
+  assign spectra_target = verifying_q ? cfg_i.n_verify_m1 : cfg_i.n_spectra_m1;
+  assign last_spectrum  = (spectra_q == spectra_target);
+
+  mbt_spectrum_accum u_accum (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort),
+      .start_i       (accum_start),
+      .first_i       (spectra_q == '0),
+      .stream_i      (last_spectrum),
+      .exponent_i    (fft_exponent),
+      .busy_o        (accum_busy),
+      .done_o        (accum_done),
+      .fft_read_en_o (fft_read_en),
+      .fft_read_bin_o(fft_read_bin),
+      .fft_re_i      (fft_re),
+      .fft_im_i      (fft_im),
+      .bin_valid_o   (bin_valid),
+      .bin_o         (bin),
+      .power_o       (bin_power)
+  );
+
+  excl_entry_t                    excl_q       [EXCL_ENTRIES];
+  logic        [EXCL_ENTRIES-1:0] excl_valid;
+  logic signed [      EXCL_W-1:0] excl_lo_q    [EXCL_ENTRIES];
+  logic signed [      EXCL_W-1:0] excl_hi_q    [EXCL_ENTRIES];
+  logic                           peak_done;
+  logic                           peak_found;
+  logic        [       BIN_W-1:0] peak_bin;
+  logic        [    WINDOW_W-1:0] window_power;
+  logic        [    INBAND_W-1:0] inband_power;
+  logic        [     POWER_W-1:0] neighbours   [        TAPS];
+
+  always_comb begin
+    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+      excl_valid[e] = excl_q[e].valid;
+    end
+  end
+
+  mbt_peak_search u_peak (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort),
+      .start_i       (accum_start && last_spectrum),
+      .window_half_i (cfg_i.window_half),
+      .inband_lo_i   (cfg_i.inband_lo),
+      .inband_hi_i   (cfg_i.inband_hi),
+      .excl_valid_i  (excl_valid),
+      .excl_lo_i     (excl_lo_q),
+      .excl_hi_i     (excl_hi_q),
+      .bin_valid_i   (bin_valid),
+      .bin_i         (bin),
+      .power_i       (bin_power),
+      .done_o        (peak_done),
+      .found_o       (peak_found),
+      .peak_bin_o    (peak_bin),
+      .window_power_o(window_power),
+      .inband_power_o(inband_power),
+      .neighbours_o  (neighbours)
+  );
+
+  logic                       interp_start;
+  logic                       interp_busy;
+  logic                       interp_done;
+  logic signed [METRIC_W-1:0] metric;
+  logic signed [  FRAC_W-1:0] frac;
+  logic signed [        11:0] noise_bins;
+
+  assign noise_bins = $signed(
+      {2'b00, cfg_i.inband_hi}
+  ) - $signed(
+      {2'b00, cfg_i.inband_lo}
+  ) - $signed(
+      {9'b0, cfg_i.window_half, 1'b0}
+  );
+
+  mbt_freq_interp u_interp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort),
+      .start_i       (interp_start),
+      .want_frac_i   (verifying_q),
+      .noise_bins_i  (noise_bins),
+      .window_power_i(window_power),
+      .inband_power_i(inband_power),
+      .neighbours_i  (neighbours),
+      .busy_o        (interp_busy),
+      .done_o        (interp_done),
+      .metric_o      (metric),
+      .frac_o        (frac)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision terms
+  // ---------------------------------------------------------------------------
+  logic signed [  BIN_W:0] peak_offset;
+  logic        [BIN_W-1:0] peak_distance;
+  logic                    candidate_pass;
+  logic                    verify_pass;
+  logic        [     15:0] metric_clamped;
+
+  assign peak_offset = $signed({1'b0, peak_bin}) - $signed((BIN_W + 1)'(DC_BIN));
+  assign peak_distance = peak_offset[BIN_W] ? BIN_W'(-peak_offset) : BIN_W'(peak_offset);
+  assign candidate_pass = peak_found && (metric >= $signed({2'b00, cfg_i.cand_thresh}));
+  assign verify_pass = peak_found && (metric >= $signed(
+      {2'b00, cfg_i.verify_thresh}
+  )) && (peak_distance <= {2'b00, cfg_i.verify_window});
+  assign metric_clamped = metric[METRIC_W-1] ? '0 : (|metric[METRIC_W-2:16]) ? '1 : metric[15:0];
+
+  // ---------------------------------------------------------------------------
+  // Step order: 0, +1, -1, +2, -2 ... +S, -S
+  // ---------------------------------------------------------------------------
+  logic        [         7:0] step_index_q;
+  logic                       step_negative_q;
+  logic        [OFFSET_W-1:0] step_magnitude_q;
+  logic signed [OFFSET_W-1:0] nco_offset_q;
+  logic signed [OFFSET_W-1:0] candidate_offset_q;
+  logic        [         7:0] span;
+  logic                       last_step;
+  logic        [         7:0] next_index;
+  logic                       next_negative;
+  logic        [OFFSET_W-1:0] next_magnitude;
+  logic signed [OFFSET_W-1:0] next_offset;
+
+  assign span      = narrow_q ? cfg_i.narrow_steps : cfg_i.span_steps;
+  assign last_step = (step_index_q == span) && (step_negative_q || (span == '0));
+
+  always_comb begin
+    next_index     = '0;
+    next_negative  = 1'b0;
+    next_magnitude = '0;
+    if (!last_step) begin
+      if (step_index_q == '0 || step_negative_q) begin
+        next_index     = step_index_q + 1'b1;
+        next_magnitude = step_magnitude_q + OFFSET_W'(cfg_i.step_bins);
+      end else begin
+        next_index     = step_index_q;
+        next_negative  = 1'b1;
+        next_magnitude = step_magnitude_q;
+      end
+    end
+    next_offset = next_negative ? -$signed(next_magnitude) : $signed(next_magnitude);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offset product q x bin_freq, serial carry-save then a chunked add
+  // ---------------------------------------------------------------------------
+  logic signed [  MULT_W-1:0] mult_q;
+  logic        [  FREQ_W-1:0] mcand_q;
+  logic        [  FREQ_W-1:0] psum_q;
+  logic        [  FREQ_W-1:0] pcarry_q;
+  logic        [         4:0] mult_iter_q;
+  logic        [         1:0] final_phase_q;
+  logic                       final_carry_q;
+  logic        [  FREQ_W-1:0] product_q;
+  logic                       product_done;
+  logic        [2*FREQ_W-1:0] mult_csa;
+  logic        [  FREQ_W-1:0] mult_term;
+  logic                       mult_sign_step;
+  logic        [   CHUNK_W:0] final_sum;
+
+  assign mult_sign_step = (32'(mult_iter_q) == MULT_W - 1);
+  assign mult_term = !mult_q[0] ? '0 : mult_sign_step ? ~mcand_q : mcand_q;
+  assign mult_csa = csa(psum_q, pcarry_q, mult_term);
+  assign product_done = (state_q == ST_PRODUCT) && (final_phase_q == 2'd3);
+
+  always_comb begin
+    case (final_phase_q)
+      2'd0: final_sum = {1'b0, psum_q[CHUNK_W-1:0]} + {1'b0, pcarry_q[CHUNK_W-1:0]};
+      2'd1:
+      final_sum = {1'b0, psum_q[2*CHUNK_W-1:CHUNK_W]} + {1'b0, pcarry_q[2*CHUNK_W-1:CHUNK_W]}
+                  + (CHUNK_W + 1)'(final_carry_q);
+      default:
+      final_sum = (CHUNK_W + 1)'(psum_q[FREQ_W-1:2*CHUNK_W]) + (CHUNK_W + 1)'(pcarry_q[FREQ_W-1:2*CHUNK_W])
+                  + (CHUNK_W + 1)'(final_carry_q);
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status frequency F + offset, chunked in parallel with the capture
+  // ---------------------------------------------------------------------------
+  logic [FREQ_W-1:0] freq_a_q;
+  logic [FREQ_W-1:0] freq_b_q;
+  logic [FREQ_W-1:0] freq_sum_q;
+  logic [       1:0] freq_phase_q;
+  logic              freq_busy_q;
+  logic              freq_carry_q;
+  logic [ CHUNK_W:0] freq_chunk;
+
+  always_comb begin
+    case (freq_phase_q)
+      2'd0: freq_chunk = {1'b0, freq_a_q[CHUNK_W-1:0]} + {1'b0, freq_b_q[CHUNK_W-1:0]};
+      2'd1:
+      freq_chunk = {1'b0, freq_a_q[2*CHUNK_W-1:CHUNK_W]} + {1'b0, freq_b_q[2*CHUNK_W-1:CHUNK_W]}
+                   + (CHUNK_W + 1)'(freq_carry_q);
+      default:
+      freq_chunk = (CHUNK_W + 1)'(freq_a_q[FREQ_W-1:2*CHUNK_W]) + (CHUNK_W + 1)'(freq_b_q[FREQ_W-1:2*CHUNK_W])
+                   + (CHUNK_W + 1)'(freq_carry_q);
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Exclusion list
+  // ---------------------------------------------------------------------------
+  logic [1:0] excl_slot;
+  always_comb begin
+    excl_slot = '0;
+    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
+      if (excl_q[e].count <= excl_q[excl_slot].count) begin
+        excl_slot = 2'(e);
+      end
+    end
+    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
+      if (!excl_q[e].valid) begin
+        excl_slot = 2'(e);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic        [       6:0] handover_q;
+  acq_status_t              status_q;
+  nco_cmd_t                 nco_cmd_q;
+  logic                     pending_candidate_q;
+  logic        [ BIN_W-1:0] pending_bin_q;
+  logic        [      15:0] pending_log2_q;
+  logic signed [FRAC_W-1:0] pending_frac_q;
+
+  assign fft_start    = (state_q == ST_CAPTURE) && capture_full && !abort;
+  assign accum_start  = (state_q == ST_FFT) && fft_done && !abort;
+  assign interp_start = (state_q == ST_PEAK) && peak_done && !abort;
+  assign nco_write    = nco_cmd_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q             <= ST_IDLE;
+      move_kind_q         <= MOVE_STEP;
+      narrow_q            <= 1'b0;
+      verifying_q         <= 1'b0;
+      settle_left_q       <= '0;
+      take_count_q        <= '0;
+      load_count_q        <= '0;
+      spectra_q           <= '0;
+      step_index_q        <= '0;
+      step_negative_q     <= 1'b0;
+      step_magnitude_q    <= '0;
+      nco_offset_q        <= '0;
+      candidate_offset_q  <= '0;
+      mult_q              <= '0;
+      mcand_q             <= '0;
+      psum_q              <= '0;
+      pcarry_q            <= '0;
+      mult_iter_q         <= '0;
+      final_phase_q       <= '0;
+      final_carry_q       <= 1'b0;
+      product_q           <= '0;
+      freq_a_q            <= '0;
+      freq_b_q            <= '0;
+      freq_sum_q          <= '0;
+      freq_phase_q        <= '0;
+      freq_busy_q         <= 1'b0;
+      freq_carry_q        <= 1'b0;
+      excl_q              <= '{default: '0};
+      handover_q          <= '0;
+      status_q            <= '0;
+      nco_cmd_q           <= '0;
+      pending_candidate_q <= 1'b0;
+      pending_bin_q       <= '0;
+      pending_log2_q      <= '0;
+      pending_frac_q      <= '0;
+    end else begin
+      nco_cmd_q           <= '0;
+      status_q.event_kind <= ACQ_EV_NONE;
+
+      // Settle count runs from the set after each NCO write
+      if (nco_write) begin
+        settle_left_q <= cfg_i.settle;
+      end else if (set_i.valid && settle_left_q != '0) begin
+        settle_left_q <= settle_left_q - 1'b1;
+      end
+
+      // Capture counters
+      if (take) begin
+        take_count_q <= take_count_q + 1'b1;
+      end
+      if (load_valid) begin
+        load_count_q <= load_count_q + 1'b1;
+      end
+
+      // Status frequency adder, started by each add-mode write
+      if (nco_cmd_q.valid && nco_cmd_q.mode == NCO_ADD) begin
+        freq_a_q     <= nco_status_i.freq;
+        freq_b_q     <= nco_cmd_q.freq;
+        freq_busy_q  <= 1'b1;
+        freq_phase_q <= '0;
+      end else if (freq_busy_q) begin
+        freq_phase_q <= freq_phase_q + 1'b1;
+        freq_carry_q <= freq_chunk[CHUNK_W];
+        case (freq_phase_q)
+          2'd0: freq_sum_q[CHUNK_W-1:0] <= freq_chunk[CHUNK_W-1:0];
+          2'd1: freq_sum_q[2*CHUNK_W-1:CHUNK_W] <= freq_chunk[CHUNK_W-1:0];
+          default: begin
+            freq_sum_q[FREQ_W-1:2*CHUNK_W] <= freq_chunk[FREQ_W-2*CHUNK_W-1:0];
+            freq_busy_q                    <= 1'b0;
+          end
+        endcase
+      end
+      if (!freq_busy_q && !nco_write && pending_candidate_q && !abort) begin
+        pending_candidate_q  <= 1'b0;
+        verifying_q          <= 1'b1;
+        status_q.event_kind  <= ACQ_EV_CANDIDATE;
+        status_q.verifying   <= 1'b1;
+        status_q.freq        <= freq_sum_q;
+        status_q.frac_bin    <= '0;
+        status_q.peak_bin    <= pending_bin_q;
+        status_q.peak_log2   <= pending_log2_q;
+        status_q.line_offset <= candidate_offset_q;
+      end
+
+      if (cancel) begin
+        state_q             <= ST_IDLE;
+        status_q.busy       <= 1'b0;
+        status_q.verifying  <= 1'b0;
+        verifying_q         <= 1'b0;
+        pending_candidate_q <= 1'b0;
+        freq_busy_q         <= 1'b0;
+      end else if (restart) begin
+        narrow_q             <= ctrl_i.narrow;
+        verifying_q          <= 1'b0;
+        pending_candidate_q  <= 1'b0;
+        freq_busy_q          <= 1'b0;
+        excl_q               <= '{default: '0};
+        status_q.busy        <= 1'b1;
+        status_q.verifying   <= 1'b0;
+        status_q.sweep_count <= '0;
+        step_index_q         <= '0;
+        step_negative_q      <= 1'b0;
+        step_magnitude_q     <= '0;
+        nco_offset_q         <= '0;
+        move_kind_q          <= MOVE_STEP;
+        if (ctrl_i.narrow) begin
+          state_q <= ST_PRODUCT;
+          mult_q  <= '0;
+        end else begin
+          state_q <= ST_LOAD;
+        end
+        mcand_q       <= FREQ_W'(cfg_i.bin_freq);
+        psum_q        <= '0;
+        pcarry_q      <= '0;
+        mult_iter_q   <= '0;
+        final_phase_q <= '0;
+      end else begin
+        case (state_q)
+          ST_LOAD: begin
+            nco_cmd_q <= '{
+                valid: 1'b1,
+                mode: NCO_LOAD,
+                freq_en: 1'b1,
+                rate_en: 1'b1,
+                freq: centre_i,
+                rate: cfg_i.search_rate
+            };
+            take_count_q <= '0;
+            load_count_q <= '0;
+            spectra_q <= '0;
+            state_q <= ST_CAPTURE;
+          end
+
+          // Serial multiply, then three chunks of the final add
+          ST_PRODUCT: begin
+            if (32'(mult_iter_q) < MULT_W) begin
+              mult_iter_q <= mult_iter_q + 1'b1;
+              psum_q      <= mult_csa[2*FREQ_W-1:FREQ_W];
+              pcarry_q    <= mult_csa[FREQ_W-1:0] | FREQ_W'(mult_sign_step && mult_q[0]);
+              mcand_q     <= mcand_q << 1;
+              mult_q      <= mult_q >>> 1;
+            end else begin
+              final_phase_q <= final_phase_q + 1'b1;
+              final_carry_q <= final_sum[CHUNK_W];
+              case (final_phase_q)
+                2'd0: product_q[CHUNK_W-1:0] <= final_sum[CHUNK_W-1:0];
+                2'd1: product_q[2*CHUNK_W-1:CHUNK_W] <= final_sum[CHUNK_W-1:0];
+                2'd2: product_q[FREQ_W-1:2*CHUNK_W] <= final_sum[FREQ_W-2*CHUNK_W-1:0];
+                default: state_q <= ST_WRITE;
+              endcase
+            end
+          end
+
+          ST_WRITE: begin
+            nco_cmd_q <= '{
+                valid: 1'b1,
+                mode: NCO_ADD,
+                freq_en: 1'b1,
+                rate_en: 1'b0,
+                freq: product_q << 10,
+                rate: '0
+            };
+            take_count_q <= '0;
+            load_count_q <= '0;
+            spectra_q <= '0;
+            if (move_kind_q == MOVE_FINAL) begin
+              handover_q <= '0;
+              state_q    <= ST_HANDOVER;
+            end else begin
+              pending_candidate_q <= (move_kind_q == MOVE_CANDIDATE);
+              state_q             <= ST_CAPTURE;
+            end
+          end
+
+          ST_CAPTURE: begin
+            if (capture_full) begin
+              state_q <= ST_FFT;
+            end
+          end
+
+          ST_FFT: begin
+            if (fft_done) begin
+              state_q <= ST_ACCUM;
+            end
+          end
+
+          ST_ACCUM: begin
+            if (accum_done) begin
+              if (last_spectrum) begin
+                state_q <= ST_PEAK;
+              end else begin
+                spectra_q    <= spectra_q + 1'b1;
+                take_count_q <= '0;
+                load_count_q <= '0;
+                state_q      <= ST_CAPTURE;
+              end
+            end
+          end
+
+          ST_PEAK: begin
+            if (peak_done) begin
+              state_q <= ST_DECIDE;
+            end
+          end
+
+          ST_DECIDE: begin
+            if (interp_done) begin
+              state_q <= ST_JUDGE;
+            end
+          end
+
+          ST_JUDGE: begin
+            mcand_q       <= FREQ_W'(cfg_i.bin_freq);
+            psum_q        <= '0;
+            pcarry_q      <= '0;
+            mult_iter_q   <= '0;
+            final_phase_q <= '0;
+            if (!verifying_q) begin
+              if (candidate_pass) begin
+                candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
+                nco_offset_q       <= nco_offset_q + OFFSET_W'(peak_offset);
+                pending_bin_q      <= peak_bin;
+                pending_log2_q     <= metric_clamped;
+                mult_q             <= MULT_W'(peak_offset) <<< 6;
+                move_kind_q        <= MOVE_CANDIDATE;
+                state_q            <= ST_PRODUCT;
+              end else begin
+                state_q <= ST_ADVANCE;
+              end
+            end else if (verify_pass) begin
+              candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
+              pending_bin_q      <= peak_bin;
+              pending_log2_q     <= metric_clamped;
+              pending_frac_q     <= frac;
+              mult_q             <= (MULT_W'(peak_offset) <<< 6) + MULT_W'(frac);
+              move_kind_q        <= MOVE_FINAL;
+              state_q            <= ST_PRODUCT;
+            end else begin
+              verifying_q         <= 1'b0;
+              status_q.verifying  <= 1'b0;
+              status_q.event_kind <= ACQ_EV_REJECTED;
+              status_q.peak_bin   <= peak_bin;
+              status_q.peak_log2  <= metric_clamped;
+              status_q.frac_bin   <= '0;
+              if (cfg_i.excl_sweeps != '0) begin
+                excl_q[excl_slot] <= '{
+                    valid: 1'b1,
+                    offset: candidate_offset_q,
+                    count: cfg_i.excl_sweeps
+                };
+              end
+              state_q <= ST_ADVANCE;
+            end
+          end
+
+          ST_ADVANCE: begin
+            if (last_step) begin
+              status_q.event_kind  <= ACQ_EV_SWEEP_END;
+              status_q.sweep_count <= status_q.sweep_count + 1'b1;
+              for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+                if (excl_q[e].valid) begin
+                  excl_q[e].count <= excl_q[e].count - 1'b1;
+                  if (excl_q[e].count <= 8'd1) begin
+                    excl_q[e].valid <= 1'b0;
+                  end
+                end
+              end
+            end
+            step_index_q     <= next_index;
+            step_negative_q  <= next_negative;
+            step_magnitude_q <= next_magnitude;
+            nco_offset_q     <= next_offset;
+            mult_q           <= (MULT_W'(next_offset) - MULT_W'(nco_offset_q)) <<< 6;
+            move_kind_q      <= MOVE_STEP;
+            state_q          <= ST_PRODUCT;
+          end
+
+          ST_HANDOVER: begin
+            handover_q <= handover_q + 1'b1;
+            if (32'(handover_q) >= HANDOVER_CLOCKS - 1 && !freq_busy_q) begin
+              status_q.event_kind  <= ACQ_EV_VERIFIED;
+              status_q.busy        <= 1'b0;
+              status_q.verifying   <= 1'b0;
+              status_q.freq        <= freq_sum_q;
+              status_q.frac_bin    <= pending_frac_q;
+              status_q.peak_bin    <= pending_bin_q;
+              status_q.peak_log2   <= pending_log2_q;
+              status_q.line_offset <= candidate_offset_q;
+              verifying_q          <= 1'b0;
+              state_q              <= ST_IDLE;
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Exclusion ranges in bins of the current spectrum
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excl_lo_q <= '{default: '0};
+      excl_hi_q <= '{default: '0};
+    end else begin
+      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+        excl_lo_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(cfg_i.excl_bins) - EXCL_W'(nco_offset_q)
+                        + EXCL_W'(DC_BIN);
+        excl_hi_q[e] <= EXCL_W'(excl_q[e].offset) + EXCL_W'(cfg_i.excl_bins) - EXCL_W'(nco_offset_q)
+                        + EXCL_W'(DC_BIN);
+      end
+    end
+  end
+
+  assign nco_cmd_o = nco_cmd_q;
+  assign status_o  = status_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic load_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_seen_q <= 1'b0;
+    end else if (nco_cmd_q.valid) begin
+      load_seen_q <= 1'b1;
+    end
+  end
+
+  `MBT_ASSERT(load_only_at_start_a, nco_cmd_q.valid && nco_cmd_q.mode == NCO_LOAD |-> $past
+                                    (state_q == ST_LOAD), clk_i, rst_ni)
+  `MBT_ASSERT(
+      add_writes_offset_only_a,
+      nco_cmd_q.valid && nco_cmd_q.mode == NCO_ADD |-> nco_cmd_q.freq_en && !nco_cmd_q.rate_en,
+      clk_i, rst_ni)
+  `MBT_ASSERT(no_write_after_cancel_a, $past(cancel) |-> !nco_cmd_q.valid, clk_i, rst_ni)
+  `MBT_ASSERT(idle_after_cancel_a, $past(cancel) |-> !status_q.busy, clk_i, rst_ni)
+  `MBT_ASSERT(both_samples_a, sample_valid == sample_valid_im, clk_i, rst_ni)
+  `MBT_ASSERT(capture_bounded_a, !(load_count_q[CAPTURE_W-1] && |load_count_q[CAPTURE_W-2:0]),
+              clk_i, rst_ni)
+  `MBT_ASSERT(engines_exclusive_a, !(fft_busy && accum_busy), clk_i, rst_ni)
+  `MBT_ASSERT(decision_engine_idle_a, interp_busy |-> !fft_busy && !accum_busy, clk_i, rst_ni)
+  for (genvar e = 0; e < EXCL_ENTRIES; e++) begin : g_excl_check
+    `MBT_ASSERT(excl_count_live_a, excl_q[e].valid |-> excl_q[e].count != '0, clk_i, rst_ni)
+    `MBT_ASSERT(excl_kept_while_verifying_a,
+                verifying_q && $past(verifying_q) && $past(excl_valid[e]) |-> excl_valid[e], clk_i,
+                rst_ni)
+  end
+  `MBT_ASSERT(excl_one_insert_a,
+              status_q.event_kind == ACQ_EV_REJECTED && cfg_i.excl_sweeps != '0 |-> excl_q[$past
+              (excl_slot)].valid, clk_i, rst_ni)
+  `MBT_ASSERT(product_in_state_a, product_done |-> state_q == ST_PRODUCT, clk_i, rst_ni)
+  `MBT_COVER(capture_saturated_c, sat_re || sat_im, clk_i, rst_ni)
+  `MBT_COVER(write_after_load_c, load_seen_q && nco_cmd_q.valid, clk_i, rst_ni)
+
+endmodule

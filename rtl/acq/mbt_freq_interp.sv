@@ -1,0 +1,347 @@
+// Decision arithmetic after a peak search. It forms the noise power, takes
+// log2 of the window power, the noise power and the noise bin count to give the
+// window-to-noise-density metric without a divide, and for a verification it
+// computes the weighted mean of the window to 1/64 bin with the shared divider.
+// Wide sums go through one 24-bit chunked adder, two clocks per add.
+module mbt_freq_interp #(
+    localparam int unsigned POWER_W = 36,
+    localparam int unsigned WINDOW_W = 40,
+    localparam int unsigned INBAND_W = 48,
+    localparam int unsigned COUNT_W = 12,
+    localparam int unsigned METRIC_W = 18,
+    localparam int unsigned FRAC_W = 16,
+    localparam int unsigned TAPS = 7
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       abort_i,
+    input  logic                       start_i,
+    input  logic                       want_frac_i,
+    input  logic signed [ COUNT_W-1:0] noise_bins_i,
+    input  logic        [WINDOW_W-1:0] window_power_i,
+    input  logic        [INBAND_W-1:0] inband_power_i,
+    input  logic        [ POWER_W-1:0] neighbours_i  [TAPS],
+    output logic                       busy_o,
+    output logic                       done_o,
+    output logic signed [METRIC_W-1:0] metric_o,
+    output logic signed [  FRAC_W-1:0] frac_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned ACC_W = 48;
+  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned POS_W = 6;
+  localparam int unsigned LOG_W = 16;
+  localparam int unsigned DIVIDEND_W = 29;
+  localparam int unsigned DIVISOR_W = 20;
+  localparam int unsigned TERMS = 8;
+
+  typedef enum logic [3:0] {
+    IP_IDLE,
+    IP_NOISE,
+    IP_LOG,
+    IP_METRIC,
+    IP_SUM,
+    IP_ABS,
+    IP_SCALE,
+    IP_SHIFT,
+    IP_DIVIDE,
+    IP_WAIT,
+    IP_ROUND,
+    IP_DONE
+  } interp_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Shared chunked adder: acc +/- operand in two clocks
+  // ---------------------------------------------------------------------------
+  logic [  ACC_W-1:0] add_a;
+  logic [  ACC_W-1:0] add_b;
+  logic               add_subtract;
+  logic               add_phase_q;
+  logic [CHUNK_W-1:0] add_low_q;
+  logic               add_carry_q;
+  logic [  CHUNK_W:0] add_low_sum;
+  logic [CHUNK_W-1:0] add_high_sum;
+  logic [  ACC_W-1:0] add_b_eff;
+
+  assign add_b_eff = add_subtract ? ~add_b : add_b;
+  assign add_low_sum  = {1'b0, add_a[CHUNK_W-1:0]} + {1'b0, add_b_eff[CHUNK_W-1:0]}
+                        + (CHUNK_W + 1)'(add_subtract);
+  assign add_high_sum = add_a[ACC_W-1:CHUNK_W] + add_b_eff[ACC_W-1:CHUNK_W] + CHUNK_W'(add_carry_q);
+
+  // ---------------------------------------------------------------------------
+  // Log2 in Q8.8: leading one, then eight mantissa bits through the table
+  // ---------------------------------------------------------------------------
+  function automatic logic [POS_W-1:0] leading_one(input logic [ACC_W-1:0] value);
+    leading_one = '0;
+    for (int unsigned k = 0; k < ACC_W; k++) begin
+      if (value[k]) leading_one = POS_W'(k);
+    end
+  endfunction
+
+  logic [ACC_W-1:0] log_operand;
+  logic [ACC_W-1:0] log_operand_q;
+  logic [POS_W-1:0] log_position_q;
+  logic             log_zero_q;
+  logic [      7:0] log_mantissa;
+  logic [LOG_W-1:0] log_value;
+
+  // Eight bits below the leading one, zero-filled on the right
+  assign log_mantissa = 8'({log_operand_q, 8'b0} >> log_position_q);
+  assign log_value      = log_zero_q ? '0 :
+                          {2'b00, log_position_q, 8'b0} + LOG_W'(mbt_acq_tables::LOG2_FRAC[log_mantissa]);
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  interp_state_e                  state_q;
+  logic                           want_frac_q;
+  logic          [     ACC_W-1:0] acc_q;
+  logic          [           2:0] step_q;
+  logic          [     LOG_W-1:0] log_window_q;
+  logic          [     LOG_W-1:0] log_noise_q;
+  logic          [     LOG_W-1:0] log_bins_q;
+  logic signed   [  METRIC_W-1:0] metric_q;
+  logic signed   [    FRAC_W-1:0] frac_q;
+  logic                           negative_q;
+  logic          [     POS_W-1:0] window_shift_q;
+  logic          [DIVIDEND_W-1:0] dividend_q;
+  logic          [ DIVISOR_W-1:0] divisor_q;
+  logic                           done_q;
+  logic                           zero_window_q;
+
+  logic                           divider_start;
+  logic                           divider_busy;
+  logic                           divider_done;
+  logic          [DIVIDEND_W-1:0] quotient;
+  logic          [ DIVISOR_W-1:0] remainder;
+
+  // Weighted-mean terms: +S(c+1), -S(c-1), +2S(c+2), -2S(c-2), +3S(c+3), -3S(c-3)
+  logic          [     ACC_W-1:0] term_value;
+  logic                           term_negative;
+  always_comb begin
+    case (step_q)
+      3'd0: term_value = ACC_W'(neighbours_i[4]);
+      3'd1: term_value = ACC_W'(neighbours_i[2]);
+      3'd2: term_value = ACC_W'(neighbours_i[5]) << 1;
+      3'd3: term_value = ACC_W'(neighbours_i[1]) << 1;
+      3'd4: term_value = ACC_W'(neighbours_i[6]);
+      3'd5: term_value = ACC_W'(neighbours_i[6]) << 1;
+      3'd6: term_value = ACC_W'(neighbours_i[0]);
+      default: term_value = ACC_W'(neighbours_i[0]) << 1;
+    endcase
+    term_negative = (step_q == 3'd1) || (step_q == 3'd3) || (step_q == 3'd6) || (step_q == 3'd7);
+  end
+
+  always_comb begin
+    add_a        = acc_q;
+    add_b        = term_value;
+    add_subtract = term_negative;
+    log_operand  = ACC_W'(window_power_i);
+    case (state_q)
+      IP_NOISE: begin
+        add_a        = ACC_W'(inband_power_i);
+        add_b        = ACC_W'(window_power_i);
+        add_subtract = 1'b1;
+      end
+      IP_ABS: begin
+        add_a        = '0;
+        add_b        = acc_q;
+        add_subtract = 1'b1;
+      end
+      default: ;
+    endcase
+    case (step_q)
+      3'd0: log_operand = ACC_W'(window_power_i);
+      3'd1: log_operand = acc_q;
+      default: log_operand = ACC_W'(unsigned'(noise_bins_i));
+    endcase
+  end
+
+  assign divider_start = (state_q == IP_DIVIDE) && !divider_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= IP_IDLE;
+      want_frac_q    <= 1'b0;
+      acc_q          <= '0;
+      step_q         <= '0;
+      add_phase_q    <= 1'b0;
+      add_low_q      <= '0;
+      add_carry_q    <= 1'b0;
+      log_operand_q  <= '0;
+      log_position_q <= '0;
+      log_zero_q     <= 1'b1;
+      log_window_q   <= '0;
+      log_noise_q    <= '0;
+      log_bins_q     <= '0;
+      metric_q       <= '0;
+      frac_q         <= '0;
+      negative_q     <= 1'b0;
+      window_shift_q <= '0;
+      dividend_q     <= '0;
+      divisor_q      <= '0;
+      done_q         <= 1'b0;
+      zero_window_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (abort_i) begin
+        state_q <= IP_IDLE;
+      end else begin
+        case (state_q)
+          IP_IDLE: begin
+            if (start_i) begin
+              state_q     <= IP_NOISE;
+              want_frac_q <= want_frac_i;
+              add_phase_q <= 1'b0;
+              frac_q      <= '0;
+            end
+          end
+
+          // Noise power, inband minus window
+          IP_NOISE: begin
+            add_phase_q <= !add_phase_q;
+            if (!add_phase_q) begin
+              add_low_q   <= add_low_sum[CHUNK_W-1:0];
+              add_carry_q <= add_low_sum[CHUNK_W];
+            end else begin
+              acc_q   <= {add_high_sum, add_low_q};
+              step_q  <= '0;
+              state_q <= IP_LOG;
+            end
+          end
+
+          // Three logs through a two-stage pipe: window, noise, bins
+          IP_LOG: begin
+            step_q         <= step_q + 1'b1;
+            log_operand_q  <= log_operand;
+            log_position_q <= leading_one(log_operand);
+            log_zero_q     <= (log_operand == '0);
+            case (step_q)
+              3'd1: log_window_q <= log_value;
+              3'd2: log_noise_q <= log_value;
+              3'd3: begin
+                log_bins_q <= (noise_bins_i > 0) ? log_value : '0;
+                state_q    <= IP_METRIC;
+              end
+              default: ;
+            endcase
+          end
+
+          IP_METRIC: begin
+            metric_q <= $signed(
+                {2'b00, log_window_q}
+            ) - $signed(
+                {2'b00, log_noise_q}
+            ) + $signed(
+                {2'b00, log_bins_q}
+            );
+            acc_q <= '0;
+            step_q <= '0;
+            add_phase_q <= 1'b0;
+            state_q <= want_frac_q ? IP_SUM : IP_DONE;
+          end
+
+          // Weighted sum of the window bins
+          IP_SUM: begin
+            add_phase_q <= !add_phase_q;
+            if (!add_phase_q) begin
+              add_low_q   <= add_low_sum[CHUNK_W-1:0];
+              add_carry_q <= add_low_sum[CHUNK_W];
+            end else begin
+              acc_q  <= {add_high_sum, add_low_q};
+              step_q <= step_q + 1'b1;
+              if (step_q == 3'(TERMS - 1)) begin
+                state_q <= IP_ABS;
+              end
+            end
+          end
+
+          IP_ABS: begin
+            negative_q <= acc_q[ACC_W-1];
+            if (!acc_q[ACC_W-1]) begin
+              state_q <= IP_SCALE;
+            end else begin
+              add_phase_q <= !add_phase_q;
+              if (!add_phase_q) begin
+                add_low_q   <= add_low_sum[CHUNK_W-1:0];
+                add_carry_q <= add_low_sum[CHUNK_W];
+              end else begin
+                acc_q   <= {add_high_sum, add_low_q};
+                state_q <= IP_SCALE;
+              end
+            end
+          end
+
+          // Keep 20 significant bits of the window power
+          IP_SCALE: begin
+            window_shift_q <= (leading_one(
+                ACC_W'(window_power_i)
+            ) >= POS_W'(DIVISOR_W)) ? leading_one(
+                ACC_W'(window_power_i)
+            ) - POS_W'(DIVISOR_W - 1) : '0;
+            zero_window_q <= (window_power_i == '0);
+            state_q <= IP_SHIFT;
+          end
+
+          IP_SHIFT: begin
+            dividend_q <= DIVIDEND_W'((acc_q << 7) >> window_shift_q);
+            divisor_q  <= DIVISOR_W'(window_power_i >> window_shift_q);
+            state_q    <= zero_window_q ? IP_DONE : IP_DIVIDE;
+          end
+
+          IP_DIVIDE: begin
+            if (!divider_busy) begin
+              state_q <= IP_WAIT;
+            end
+          end
+
+          IP_WAIT: begin
+            if (divider_done) begin
+              state_q <= IP_ROUND;
+            end
+          end
+
+          IP_ROUND: begin
+            frac_q  <= negative_q ? -FRAC_W'((quotient + 1'b1) >> 1) : FRAC_W'((quotient + 1'b1) >> 1);
+            state_q <= IP_DONE;
+          end
+
+          default: begin
+            done_q  <= 1'b1;
+            state_q <= IP_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  mbt_divider #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (DIVISOR_W)
+  ) u_divider (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (divider_start),
+      .dividend_i (dividend_q),
+      .divisor_i  (divisor_q),
+      .busy_o     (divider_busy),
+      .done_o     (divider_done),
+      .quotient_o (quotient),
+      .remainder_o(remainder)
+  );
+
+  assign busy_o   = (state_q != IP_IDLE);
+  assign done_o   = done_q;
+  assign metric_o = metric_q;
+  assign frac_o   = frac_q;
+
+  `MBT_ASSERT(start_when_idle_a, start_i |-> state_q == IP_IDLE, clk_i, rst_ni)
+  `MBT_ASSERT(remainder_below_divisor_a, divider_done |-> remainder < divisor_q, clk_i, rst_ni)
+  `MBT_ASSERT(quotient_in_range_a, state_q == IP_ROUND |-> quotient < DIVIDEND_W'(1024), clk_i,
+              rst_ni)
+  `MBT_ASSERT(noise_not_negative_a, state_q == IP_LOG && step_q == 3'd1 |-> !acc_q[ACC_W-1], clk_i,
+              rst_ni)
+
+endmodule
