@@ -221,7 +221,10 @@ package mbt_pkg;
     ACQ_EV_CANDIDATE = 3'd1,
     ACQ_EV_VERIFIED  = 3'd2,
     ACQ_EV_REJECTED  = 3'd3,
-    ACQ_EV_SWEEP_END = 3'd4
+    ACQ_EV_SWEEP_END = 3'd4,
+    ACQ_EV_SIDE_CANDIDATE = 3'd5,  // candidate in a sideband step
+    ACQ_EV_LINE_HELD = 3'd6,       // line verified and held during the sideband search
+    ACQ_EV_SIDE_REJECTED = 3'd7
   } acq_event_e;
 
   typedef struct packed {
@@ -259,6 +262,7 @@ package mbt_pkg;
     logic [7:0]            excl_bins;     // exclusion half-width in bins
     logic [7:0]            excl_sweeps;
     logic [7:0]            narrow_steps;  // steps each side in REACQUIRE
+    logic [7:0]            sideband_steps; // steps searched each side of a verified line, 0 off
   } acq_cfg_t;
 
   // ---------------------------------------------------------------------------

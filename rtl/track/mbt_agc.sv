@@ -1,0 +1,327 @@
+// Log-domain AGC on the channel-0 carrier
+//
+// The detector takes log2 of each channel-0 coherent sum's power per sample
+// and a first-order loop moves the log2 gain towards the target. The gain is
+// latched when a set arrives and one multiplier applies it to the eight lanes
+// in turn, so every lane of a set sees the same gain and the ratio between
+// channels never changes.
+module mbt_agc
+  import mbt_pkg::*;
+  import mbt_track_tables_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  agc_cfg_t    cfg_i,
+    input  logic        freeze_i,
+    input  logic        reset_gain_i,
+    input  loop_set_t   set_i,
+    input  coh_sum_t    sum_i,
+    output loop_set_t   set_o,
+    output agc_status_t status_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned SQUARE_W = 16;
+  localparam logic signed [15:0] GAIN_MIN = -16'sd6144;
+
+  // ---------------------------------------------------------------------------
+  // Detector
+  // ---------------------------------------------------------------------------
+  logic [SUM_W-2:0] marks;
+  logic [      5:0] top;
+
+  assign marks = (sum_i.re[SUM_W-2:0] ^ sum_i.re[SUM_W-1:1])
+               | (sum_i.im[SUM_W-2:0] ^ sum_i.im[SUM_W-1:1]);
+
+  always_comb begin
+    top = '0;
+    for (int i = 0; i < SUM_W - 1; i++) begin
+      if (marks[i]) begin
+        top = 6'(i);
+      end
+    end
+  end
+
+  // Shift the larger part below 2^15
+  logic        [           7:0] detect_q;
+  logic signed [     SUM_W-1:0] re_q;
+  logic signed [     SUM_W-1:0] im_q;
+  logic        [           5:0] drop_q;
+  logic        [SUM_LOG2_W-1:0] sum_log2_q;
+  logic signed [  SQUARE_W-1:0] re_small_q;
+  logic signed [  SQUARE_W-1:0] im_small_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detect_q <= '0;
+    end else begin
+      detect_q <= {detect_q[6:0], sum_i.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_i.valid) begin
+      re_q       <= sum_i.re;
+      im_q       <= sum_i.im;
+      drop_q     <= (top > 6'd14) ? top - 6'd14 : '0;
+      sum_log2_q <= sum_i.sum_log2;
+    end
+    if (detect_q[0]) begin
+      re_small_q <= SQUARE_W'(re_q >>> drop_q);
+      im_small_q <= SQUARE_W'(im_q >>> drop_q);
+    end
+  end
+
+  // Squares through one multiplier, real part first
+  logic signed [  SQUARE_W-1:0] mul_in_q;
+  logic signed [2*SQUARE_W-1:0] square_q;
+  logic signed [2*SQUARE_W-1:0] square_qq;
+  logic        [2*SQUARE_W-1:0] square_re_q;
+  logic        [  SQUARE_W-1:0] square_im_q;
+  logic        [          16:0] power_low_q;
+  logic        [2*SQUARE_W-1:0] power_q;
+
+  always_ff @(posedge clk_i) begin
+    mul_in_q  <= detect_q[1] ? re_small_q : im_small_q;
+    square_q  <= mul_in_q * mul_in_q;
+    square_qq <= square_q;
+    if (detect_q[4]) begin
+      square_re_q <= square_qq;
+    end
+    if (detect_q[5]) begin
+      square_im_q <= square_qq[31:16];
+      power_low_q <= {1'b0, square_re_q[15:0]} + {1'b0, square_qq[15:0]};
+    end
+    if (detect_q[6]) begin
+      power_q <= {square_re_q[31:16] + square_im_q + 16'(power_low_q[16]), power_low_q[15:0]};
+    end
+  end
+
+  logic        log_valid;
+  logic [ 5:0] log_int;
+  logic [15:0] log_frac;
+  logic        log_zero;
+
+  mbt_log2 #(
+      .IN_W(2 * SQUARE_W)
+  ) u_log2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(detect_q[7]),
+      .value_i(power_q),
+      .valid_o(log_valid),
+      .int_o  (log_int),
+      .frac_o (log_frac),
+      .zero_o (log_zero)
+  );
+
+  // Power per sample in Q8.8, then the loop error
+  logic signed [17:0] power_log2_q;
+  logic               power_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+      power_log2_q  <= '0;
+    end else begin
+      power_valid_q <= log_valid;
+      if (log_valid) begin
+        power_log2_q <= log_zero ? '0
+            : 18'({log_int, 8'd0}) + 18'((17'(log_frac) + 17'd128) >> 8)
+              + 18'({drop_q, 9'd0}) - 18'({sum_log2_q, 9'd0});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain loop
+  // ---------------------------------------------------------------------------
+  logic signed [15:0] gain_q;
+  logic signed [18:0] gain_error;
+  logic signed [18:0] gain_next;
+  logic               limit_low;
+  logic               limit_high;
+
+  assign gain_error = 19'($signed({1'b0, cfg_i.target})) - 19'(power_log2_q);
+  assign gain_next  = 19'(gain_q) + (gain_error >>> (cfg_i.loop_shift + 4'd1));
+  assign limit_low  = gain_next < 19'(GAIN_MIN);
+  assign limit_high = gain_next > 19'(cfg_i.gain_max);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q              <= '0;
+      status_o.gain_limit <= 1'b0;
+    end else begin
+      status_o.gain_limit <= 1'b0;
+      if (reset_gain_i) begin
+        gain_q <= cfg_i.gain_init;
+      end else if (power_valid_q && !freeze_i) begin
+        status_o.gain_limit <= limit_low || limit_high;
+        gain_q <= limit_low ? GAIN_MIN : limit_high ? cfg_i.gain_max : 16'(gain_next);
+      end
+    end
+  end
+
+  assign status_o.gain_log2 = gain_q;
+  assign status_o.frozen    = freeze_i;
+
+  // ---------------------------------------------------------------------------
+  // Gain application
+  // ---------------------------------------------------------------------------
+  loop_set_t                set_q;
+  logic                     busy_q;
+  logic        [LANE_W-1:0] lane_q;
+  logic                     lane_start_q;
+  logic        [      17:0] mantissa_q;
+  logic signed [       6:0] right_q;
+  logic signed [      15:0] applied_q;
+
+  logic                     lane_done;
+  logic signed [      71:0] product;
+  data_t                    lane_value;
+
+  assign lane_value = lane_q[0] ? set_q.ch[lane_q[LANE_W-1:1]].im : set_q.ch[lane_q[LANE_W-1:1]].re;
+
+  logic signed [71:0] unused_result_1;
+
+  mbt_scale_mult u_mult (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (lane_start_q),
+      .a_i      (33'(lane_value)),
+      .b_i      (33'(mantissa_q)),
+      .shift_i  ('0),
+      .done_o   (lane_done),
+      .product_o(product),
+      .result_o (unused_result_1)
+  );
+
+  // Round half to even by a variable shift, then limit to 24 bits
+  logic                     round_valid_q;
+  logic        [LANE_W-1:0] round_lane_q;
+  logic signed [      71:0] shifted_q;
+  logic                     half_q;
+  logic                     sticky_q;
+  logic        [      71:0] mask;
+  logic        [     127:0] product_wide;
+
+  assign product_wide = 128'(product);
+
+  // Bits below the rounding bit
+  always_comb begin
+    for (int i = 0; i < 72; i++) begin
+      mask[i] = $signed(8'(i)) < $signed(8'(right_q)) - 8'sd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_valid_q <= 1'b0;
+    end else begin
+      round_valid_q <= lane_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_done) begin
+      round_lane_q <= lane_q;
+      if (right_q > 7'sd0) begin
+        shifted_q <= product >>> right_q;
+        half_q    <= product_wide[7'($unsigned(right_q - 7'sd1))];
+        sticky_q  <= |(72'(product) & mask);
+      end else begin
+        shifted_q <= product <<< (-right_q);
+        half_q    <= 1'b0;
+        sticky_q  <= 1'b0;
+      end
+    end
+  end
+
+  localparam data_t DATA_MAX = {1'b0, {(DATA_W - 1) {1'b1}}};
+  localparam data_t DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
+
+  logic  in_range;
+  logic  round_up;
+  data_t rounded;
+  logic  lane_sat;
+
+  assign in_range = (&shifted_q[71:DATA_W-1]) || !(|shifted_q[71:DATA_W-1]);
+  assign round_up = half_q && (sticky_q || shifted_q[0]);
+
+  always_comb begin
+    lane_sat = 1'b0;
+    rounded  = shifted_q[DATA_W-1:0] + data_t'(round_up);
+    if (!in_range) begin
+      lane_sat = 1'b1;
+      rounded  = shifted_q[71] ? DATA_MIN : DATA_MAX;
+    end else if (round_up && shifted_q[DATA_W-1:0] == DATA_MAX) begin
+      lane_sat = 1'b1;
+      rounded  = DATA_MAX;
+    end
+  end
+
+  // Set capture and lane sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      lane_q       <= '0;
+      lane_start_q <= 1'b0;
+      set_q        <= '0;
+      set_o        <= '0;
+      mantissa_q   <= '0;
+      right_q      <= '0;
+      applied_q    <= '0;
+    end else begin
+      lane_start_q <= 1'b0;
+      set_o.valid  <= 1'b0;
+      if (set_i.valid && !busy_q) begin
+        busy_q       <= 1'b1;
+        lane_q       <= '0;
+        lane_start_q <= 1'b1;
+        set_q        <= set_i;
+        applied_q    <= gain_q;
+        mantissa_q   <= ANTILOG[gain_q[7:0]];
+        right_q      <= 7'sd17 - 7'(gain_q >>> 8);
+      end
+      if (lane_done && lane_q != LANE_W'(LANES - 1)) begin
+        lane_q <= lane_q + LANE_W'(1);
+      end
+      if (round_valid_q) begin
+        if (round_lane_q[0]) begin
+          set_q.ch[round_lane_q[LANE_W-1:1]].im <= rounded;
+        end else begin
+          set_q.ch[round_lane_q[LANE_W-1:1]].re <= rounded;
+        end
+        if (lane_sat) begin
+          set_q.flags.agc <= 1'b1;
+        end
+        if (round_lane_q == LANE_W'(LANES - 1)) begin
+          busy_q <= 1'b0;
+          set_o <= set_q;
+          set_o.valid <= 1'b1;
+          if (round_lane_q[0]) begin
+            set_o.ch[round_lane_q[LANE_W-1:1]].im <= rounded;
+          end
+          if (lane_sat) begin
+            set_o.flags.agc <= 1'b1;
+          end
+        end else begin
+          lane_start_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `MBT_ASSERT(gain_constant_in_set_a, busy_q && $past(busy_q) |-> applied_q == $past(applied_q),
+              clk_i, rst_ni)
+  `MBT_ASSERT(mantissa_matches_gain_a, busy_q |-> mantissa_q == ANTILOG[applied_q[7:0]], clk_i,
+              rst_ni)
+  `MBT_ASSERT(set_spacing_a, set_i.valid |-> !busy_q, clk_i, rst_ni)
+  `MBT_ASSERT(
+      gain_limit_flag_a,
+      (power_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
+      clk_i, rst_ni)
+  `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
+
+endmodule

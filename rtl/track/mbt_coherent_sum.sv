@@ -1,0 +1,146 @@
+// Coherent sum of 2^k channel-0 loop samples
+//
+// Each sum latches its k and the tracking mode when its first sample arrives,
+// so a change of either takes effect on a sum boundary. Samples are at least
+// 600 clocks apart, so the 40-bit add is done as a 24-bit low chunk and a
+// 16-bit high chunk on two consecutive clocks.
+module mbt_coherent_sum
+  import mbt_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         restart_i,
+    input  track_mode_e                  mode_i,
+    input  logic        [SUM_LOG2_W-1:0] fll_sum_log2_i,
+    input  logic        [SUM_LOG2_W-1:0] pll_sum_log2_i,
+    input  loop_set_t                    set_i,
+    output coh_sum_t                     sum_o,
+    output track_mode_e                  sum_mode_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned LOW_W = DATA_W;
+  localparam int unsigned HIGH_W = SUM_W - DATA_W;
+  localparam int unsigned COUNT_W = 16;
+
+  logic                         active_q;
+  logic        [   COUNT_W-1:0] count_q;
+  logic        [SUM_LOG2_W-1:0] sum_log2_q;
+  track_mode_e                  mode_q;
+
+  logic                         high_pending_q;
+  logic                         first_q;
+  logic                         last_q;
+  logic                         carry_re_q;
+  logic                         carry_im_q;
+  logic                         sign_re_q;
+  logic                         sign_im_q;
+  logic        [     LOW_W-1:0] low_re_q;
+  logic        [     LOW_W-1:0] low_im_q;
+  logic        [    HIGH_W-1:0] high_re_q;
+  logic        [    HIGH_W-1:0] high_im_q;
+
+  logic                         sample;
+  logic                         first;
+  logic        [SUM_LOG2_W-1:0] sum_log2;
+  logic        [   COUNT_W-1:0] last_count;
+
+  logic                         unused_set;
+  assign unused_set = ^{set_i.index, set_i.flags, set_i.ch[CHANNELS-1:1]};
+
+  assign sample = set_i.valid && !restart_i;
+  assign first = !active_q;
+  assign sum_log2 = (mode_i == TRK_FLL) ? fll_sum_log2_i : pll_sum_log2_i;
+  assign last_count = first ? (COUNT_W'(1) << sum_log2) - COUNT_W'(1)
+                            : (COUNT_W'(1) << sum_log2_q) - COUNT_W'(1);
+
+  // Count and latch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q   <= 1'b0;
+      count_q    <= '0;
+      sum_log2_q <= '0;
+      mode_q     <= TRK_OFF;
+    end else if (restart_i) begin
+      active_q <= 1'b0;
+      count_q  <= '0;
+    end else if (sample) begin
+      if (first) begin
+        sum_log2_q <= sum_log2;
+        mode_q     <= mode_i;
+      end
+      if ((first ? '0 : count_q) == last_count) begin
+        active_q <= 1'b0;
+        count_q  <= '0;
+      end else begin
+        active_q <= 1'b1;
+        count_q  <= (first ? '0 : count_q) + COUNT_W'(1);
+      end
+    end
+  end
+
+  // Low chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_pending_q <= 1'b0;
+      first_q        <= 1'b0;
+      last_q         <= 1'b0;
+      carry_re_q     <= 1'b0;
+      carry_im_q     <= 1'b0;
+      sign_re_q      <= 1'b0;
+      sign_im_q      <= 1'b0;
+      low_re_q       <= '0;
+      low_im_q       <= '0;
+    end else begin
+      high_pending_q <= sample;
+      if (sample) begin
+        logic [LOW_W:0] total_re;
+        logic [LOW_W:0] total_im;
+        total_re = {1'b0, first ? '0 : low_re_q} + {1'b0, set_i.ch[0].re};
+        total_im = {1'b0, first ? '0 : low_im_q} + {1'b0, set_i.ch[0].im};
+        low_re_q   <= total_re[LOW_W-1:0];
+        low_im_q   <= total_im[LOW_W-1:0];
+        carry_re_q <= total_re[LOW_W];
+        carry_im_q <= total_im[LOW_W];
+        sign_re_q  <= set_i.ch[0].re[DATA_W-1];
+        sign_im_q  <= set_i.ch[0].im[DATA_W-1];
+        first_q    <= first;
+        last_q     <= (first ? '0 : count_q) == last_count;
+      end
+      if (restart_i) begin
+        last_q <= 1'b0;
+      end
+    end
+  end
+
+  // High chunk and output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_re_q  <= '0;
+      high_im_q  <= '0;
+      sum_o      <= '0;
+      sum_mode_o <= TRK_OFF;
+    end else begin
+      sum_o.valid <= 1'b0;
+      if (high_pending_q) begin
+        logic [HIGH_W-1:0] high_re;
+        logic [HIGH_W-1:0] high_im;
+        high_re = (first_q ? '0 : high_re_q) + {HIGH_W{sign_re_q}} + HIGH_W'(carry_re_q);
+        high_im = (first_q ? '0 : high_im_q) + {HIGH_W{sign_im_q}} + HIGH_W'(carry_im_q);
+        high_re_q <= high_re;
+        high_im_q <= high_im;
+        if (last_q && !restart_i) begin
+          sum_o.valid    <= 1'b1;
+          sum_o.sum_log2 <= sum_log2_q;
+          sum_o.re       <= {high_re, low_re_q};
+          sum_o.im       <= {high_im, low_im_q};
+          sum_mode_o     <= mode_q;
+        end
+      end
+    end
+  end
+
+  `MBT_ASSERT(sample_spacing_a, high_pending_q |-> !set_i.valid, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,102 @@
+// FLL filter: one zero and a double integrator
+//
+// The two integrators are the loop frequency and rate held by mbt_pll_filter,
+// so this module only forms the FLL's increments to them. It also keeps the
+// running average of the frequency error that decides FLL convergence.
+module mbt_fll_filter
+  import mbt_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  logic               apply_i,
+    input  logic signed [23:0] freq_i,
+    input  loop_coef_t         fll_c1_i,
+    input  loop_coef_t         fll_c2_i,
+    input  logic               clear_i,
+    input  logic               average_i,
+    input  logic        [ 3:0] avg_shift_i,
+    input  logic        [15:0] conv_thresh_i,
+    input  logic        [15:0] conv_dwell_i,
+    output logic               done_o,
+    output logic signed [71:0] freq_step_o,
+    output logic signed [71:0] rate_step_o,
+    output logic               converged_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned MANT_W = 26;
+
+  logic signed [32:0] error;
+  logic               rate_done;
+
+  assign error = apply_i ? 33'(freq_i) : '0;
+
+  logic signed [71:0] unused_product_1;
+  logic signed [71:0] unused_product_2;
+
+  // Increments to the frequency and rate integrators
+  mbt_scale_mult u_freq_mult (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (start_i),
+      .a_i      (33'(fll_c1_i[31:32-MANT_W])),
+      .b_i      (error),
+      .shift_i  (7'sd16 - $signed({1'b0, fll_c1_i[5:0]})),
+      .done_o   (done_o),
+      .product_o(unused_product_1),
+      .result_o (freq_step_o)
+  );
+
+  mbt_scale_mult u_rate_mult (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (start_i),
+      .a_i      (33'(fll_c2_i[31:32-MANT_W])),
+      .b_i      (error),
+      .shift_i  (7'sd16 - $signed({1'b0, fll_c2_i[5:0]})),
+      .done_o   (rate_done),
+      .product_o(unused_product_2),
+      .result_o (rate_step_o)
+  );
+
+  // Convergence average and dwell
+  logic signed [23:0] average_q;
+  logic               loaded_q;
+  logic        [15:0] dwell_q;
+  logic signed [23:0] sample;
+  logic signed [23:0] step;
+  logic signed [23:0] next_average;
+  logic        [23:0] magnitude;
+
+  assign sample = 24'(freq_i >>> 1);
+  assign step = (sample - average_q) >>> avg_shift_i;
+  assign next_average = loaded_q ? average_q + step : sample;
+  assign magnitude = next_average[23] ? 24'(-next_average) : 24'(next_average);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_q <= '0;
+      loaded_q  <= 1'b0;
+      dwell_q   <= '0;
+    end else if (clear_i) begin
+      average_q <= '0;
+      loaded_q  <= 1'b0;
+      dwell_q   <= '0;
+    end else if (average_i) begin
+      average_q <= next_average;
+      loaded_q  <= 1'b1;
+      if (magnitude < {5'd0, conv_thresh_i, 3'd0}) begin
+        dwell_q <= (dwell_q == 16'hffff) ? dwell_q : dwell_q + 16'd1;
+      end else begin
+        dwell_q <= '0;
+      end
+    end
+  end
+
+  assign converged_o = dwell_q >= conv_dwell_i;
+
+  `MBT_ASSERT(multipliers_aligned_a, done_o == rate_done, clk_i, rst_ni)
+
+endmodule
