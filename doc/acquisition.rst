@@ -7,6 +7,9 @@ channel 0 at each step, and looks for a line that stands far enough above the
 noise density. A line that passes the candidate threshold is verified at once
 with fresh spectra taken with the NCO moved onto it. A verified line is handed
 over with its frequency interpolated to 1/64 bin, and the NCO is left on it.
+When the host sets a sideband search, the unit first searches the steps around
+the one that found the line and hands over the strongest verified line, so
+that a telemetry sideband cannot win over a carrier just outside the band.
 The line discrimination and noise-density estimate follow the method of
 *Receptor Digital para Medição de Balizas de Satélite*, section 3.1.3 (signal
 power from the strongest line and its neighbours, noise density from the
@@ -122,6 +125,10 @@ them to NCO units.
    * - ``excl_sweeps``
      - unsigned 8 bits
      - sweep ends an exclusion entry lives, 0 disables the list
+   * - ``sideband_steps``
+     - unsigned 8 bits
+     - steps searched on each side of the step that found a verified line,
+       0 disables the sideband search
 
 The host must keep ``inband_hi - inband_lo + 1 > 2M + 1``,
 ``inband_lo >= M`` and ``inband_hi <= 1023 - M``. Products of a bin count and
@@ -149,11 +156,16 @@ Sample capture
 
 Every spectrum starts with a capture of 1,024 samples. The capture takes
 ``set_i.ch[0]`` of each set with ``set_i.valid`` high. After each NCO write it
-drops ``settle`` valid sets, counted from the clock after the one on which the
-write is on ``nco_cmd_o``, then stores the next 1,024. Spectra after the first at one NCO position
-(when N is more than 1) follow without a settle. Sets that arrive while a
-transform, an accumulation pass or a decision is running are dropped, and the
-next capture starts with the first valid set after the engine is free.
+drops ``settle`` valid sets and stores the next 1,024. The settle count starts
+on the clock after the one on which the write is on ``nco_cmd_o``. A set that
+arrives on the write clock itself is neither counted nor stored. Spectra after
+the first at one NCO position (when N is more than 1) follow without a settle.
+
+The transform and the accumulation pass take fixed times, so the next capture
+of an average can be placed exactly. If the last set of a capture arrives on
+clock ``L``, the next capture stores the first valid set on clock ``L + 12,347``
+or later. Every set in between is dropped. For the last capture of an average
+the decision follows instead (see Budgets).
 
 Each 24-bit component is reduced to 18 bits by a right shift of 6 with
 convergent rounding (round half to even) and saturation to
@@ -219,21 +231,91 @@ where ``rne`` rounds half to even and ``sh`` is the pass shift. Block floating
 point picks ``sh`` from ``A``, the largest component magnitude written by the
 previous pass (by the capture for pass 0): ``sh`` is 0 if ``A < 2^14``, 1 if
 ``A < 2^15``, 2 if ``A < 2^16`` and 3 otherwise. The hardware takes ``A`` as
-the bitwise OR of the magnitudes, which gives the same leading one. Because a
-butterfly with its twiddle grows a component by at most 4 sqrt 2, the results
-always fit in 18 bits and no saturation is needed. A shift of up to 3 per pass
-is used for that reason, since a 45 degree twiddle can push a pass scaled by 2
-past full scale. The block exponent is ``E = sum of sh`` (0 to 15), and the
-spectrum is ``X[k] = 2^E X_RAM[k]`` up to rounding. A tone of amplitude 30,000
-plus noise gives a relative error near 2.5e-5 of the peak against a
-double-precision FFT.
+the bitwise OR of the magnitudes, which gives the same leading one.
+
+A pass can shift by up to 3 bits, and not only 2, to avoid any saturation.
+The butterfly grows a component by at most 4, and the twiddle can turn a
+vector with equal components onto one axis, which adds a factor of sqrt 2.
+With ``A`` just below 2^17 a shift of 2 would allow components near
+sqrt 2 x 2^17 (about 185,000), past the 18-bit limit of 131,071. With the
+thresholds above, ``A < 2^(14+sh)``, so the worst result is
+4 sqrt 2 x 2^14 (about 92,700) for every shift, and every result fits in 18
+bits. The block exponent is ``E = sum of sh`` (0 to 15), and the
+spectrum is ``X[k] = 2^E X_RAM[k]`` up to rounding.
 
 The engine uses one butterfly and one complex multiplier (four real multiplies
 in two register stages, then a carry-save sum and a chunked add). Every group
 takes eight RAM clocks: four reads, then the four writes of the group read
 before it. A pass is 257 such frames (2,056 clocks) and one set-up clock, in
 which the shift of the pass is taken from ``A`` of the whole previous pass. A
-transform therefore takes 5 x 2,057 + 2 = 10,287 clocks from start to done.
+transform therefore takes 5 x 2,057 + 2 = 10,287 clocks, counting the start
+clock and the done clock.
+
+The engine can also be driven on its own, which is how the testbench checks
+it against NumPy. Its ports are in the table below. Loads, reads and the start
+are accepted only while ``busy_o`` is low, and the loads of a transform must
+begin at address 0, because a load to address 0 restarts the magnitude OR that
+sets the first pass shift.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Use
+   * - ``load_valid_i``
+     - in
+     - 1
+     - write one input sample to RAM address ``load_addr_i`` (sample ``n`` at
+       address ``n``)
+   * - ``load_addr_i``
+     - in
+     - 10
+     - input sample index
+   * - ``load_re_i``, ``load_im_i``
+     - in
+     - 18 each
+     - input sample, signed
+   * - ``start_i``
+     - in
+     - 1
+     - start a transform on the loaded samples
+   * - ``busy_o``
+     - out
+     - 1
+     - high from the clock after ``start_i`` to the clock before ``done_o``
+   * - ``done_o``
+     - out
+     - 1
+     - one-clock pulse 10,286 clocks after the ``start_i`` clock, with
+       ``busy_o`` already low
+   * - ``exponent_o``
+     - out
+     - 4
+     - block exponent ``E``, valid from ``done_o`` until the clock after the
+       next ``start_i``
+   * - ``read_en_i``
+     - in
+     - 1
+     - read one bin
+   * - ``read_bin_i``
+     - in
+     - 10
+     - natural-order bin ``b`` (512 is DC), not the RAM address
+   * - ``read_re_o``, ``read_im_o``
+     - out
+     - 18 each
+     - ``X_RAM`` of that bin, signed, valid on the clock after ``read_en_i``
+       only
+   * - ``abort_i``
+     - in
+     - 1
+     - stop the transform, ``busy_o`` is low on the next clock
+
+After an abort the RAM holds a partly transformed block and ``exponent_o`` is
+meaningless. Both are defined again only after a new load and a complete
+transform.
 
 Power accumulation
 ------------------
@@ -249,9 +331,8 @@ order and adds the power into a 1,024 x 36-bit power RAM, also behind
 where ``E_n`` is the block exponent of this spectrum and ``E_ref`` that of the
 first spectrum of the same average. The first spectrum writes ``S_b = T``,
 later ones write ``S_b + T``, both saturated at 2^36 - 1. N spectra (1 to 256)
-are averaged at a sweep step and ``n_verify_m1 + 1`` for a verification. The
-release sets N = 1 (one spectrum per sweep step); the path is the same for any
-N. The pass spends two clocks per bin because the power RAM has one port (a
+are averaged at a sweep step and ``n_verify_m1 + 1`` for a verification, both
+exactly as configured. The pass spends two clocks per bin because the power RAM has one port (a
 read and a write per bin).
 
 Peak and noise on the fly
@@ -312,7 +393,9 @@ A verified peak is refined by the weighted mean of its window, computed with
     frac = sign(num) floor((floor(a / b) + 1) / 2)
 
 ``frac`` is in 1/64 bin (at most 64M in magnitude) and is 0 when ``den`` is 0
-or M is 0. The line offset from the NCO is ``q = 64 (c - 512) + frac`` in
+or M is 0. With M = 0 there is no interpolation at all, and a carrier between
+two bins is reported up to half a bin off before any verification error, so
+the half-bin detection target needs M of 1 or more. The line offset from the NCO is ``q = 64 (c - 512) + frac`` in
 1/64 bin, that is ``q x bin_freq x 2^10`` in ``freq_t`` units. The weighted
 mean is biased towards the peak bin for a carrier between bins (0.42 bin for a
 true 0.5 with M = 1), which the half-bin target allows.
@@ -327,9 +410,10 @@ offset only (``mode = NCO_ADD``, ``freq_en = 1``, ``rate_en = 0``), so the
 ramp is never lost and the NCO always sits at the frame plus a whole number of
 bins. The unit keeps that number, the NCO offset ``o``, and never needs the
 frame itself. A change of ``n`` bins is written as ``n x bin_freq x 2^16`` in
-``freq_t`` units, since the frequency word has 16 fraction bits. A narrow start (``start`` with ``narrow``, for REACQUIRE) takes
-the current NCO frequency and rate as the frame, and its first write is an
-add-mode write of zero, which starts the settle count.
+``freq_t`` units, since the frequency word has 16 fraction bits. A narrow
+start (``start`` with ``narrow``, for REACQUIRE) takes the current NCO
+frequency and rate as the frame. Step 0 of a narrow search begins with an
+add-mode write of zero, which starts the settle count like any other write.
 
 Steps go centre out, with index 0, +1, -1, +2, -2 up to +S and -S (S is
 ``span_steps``, or ``narrow_steps`` in a narrow search). Step ``i`` sits at
@@ -342,15 +426,27 @@ the unit raises ``SWEEP_END``, increments ``sweep_count``, ages the exclusion
 list and starts the next sweep at step 0. It repeats until a line verifies or
 the host cancels.
 
-A candidate is verified at once. The unit raises ``CANDIDATE`` and writes the
-candidate offset ``(c - 512) bin_freq`` so that the line moves to bin 512.
-After the settle it averages ``n_verify_m1 + 1`` spectra and applies the
-verification test. On success it computes the fractional bin, writes the
-remaining offset ``q bin_freq 2^10`` so that the NCO sits on the line, waits
-64 clocks and raises ``VERIFIED``. The unit is then idle and the NCO is left
-on the line with the search rate still running. On failure it raises
-``REJECTED``, enters the candidate into the exclusion list and moves on to the
-step after the one that found it (after ``SWEEP_END`` if that was step -S).
+A candidate is verified at once. The unit raises ``CANDIDATE`` and moves the
+NCO by ``c - 512`` bins so that the line sits in bin 512, which makes the
+candidate offset ``o + (c - 512)`` the new NCO offset. After the settle it
+averages ``n_verify_m1 + 1`` spectra and applies the verification test. On
+failure it raises ``REJECTED``, enters the candidate into the exclusion list and
+moves on to the step after the one that found it (after ``SWEEP_END`` if that
+was step -S).
+
+On success the line is handed over, unless a sideband search is set (next
+section). The hand-over moves the NCO from its offset ``o`` onto the line at
+``v + frac/64`` bins from the frame, where ``v`` is the line offset
+``o + (c - 512)`` of the verification spectrum. The move in 1/64 bin is
+
+::
+
+    d = 64 (v - o) + frac
+
+and is written as ``d x bin_freq x 2^10``. Without a sideband search ``o`` is
+the candidate offset and ``d`` equals ``q``. The unit waits 64 clocks after
+that write and raises ``VERIFIED``. It is then idle, and the NCO is left on the
+line with the search rate still running.
 
 Exclusion list
 --------------
@@ -370,18 +466,46 @@ offset is ``o``, an entry with offset ``x`` excludes the window centres
 
 in every spectrum, verification spectra included. A start clears the list.
 
-Sideband discrimination
------------------------
+Sideband search
+---------------
 
-A steady telemetry sideband can pass verification while the true carrier lies
-outside the band seen at that step. The rule for this case is as follows.
-After a line verifies at frame offset ``v``, the unit visits every sweep step
-whose in-band range overlaps ``v`` plus or minus a host-set sideband distance
-and that has not been searched since the start. It runs the candidate test in
-each with the verified line's window excluded and verifies every candidate it
-finds. It then hands over the verified line with the highest verification
-metric, the first one on a tie. This rule is not built in this release: the
-unit hands over the first line that verifies.
+A steady telemetry sideband can pass verification while the carrier lies
+outside the band seen at that step. Take a 1 MSPS loop rate (976.6 Hz bins),
+an in-band range of plus or minus 410 bins (400 kHz) and a step of 780 bins,
+with the carrier at +614 bins (600 kHz, 60 dB-Hz) and a sideband at +102 bins
+(100 kHz, 50 dB-Hz). Step 0 sees only the sideband, and its verification
+passes. To catch this case we search again around the step that found the
+first verified line and keep the strongest line.
+
+The search is set by ``sideband_steps`` (``D``), and 0 turns it off. When a
+verification passes and ``D`` is not 0, the unit raises ``LINE_HELD`` and holds
+the line as the best one, with its ``v``, ``frac``, peak centre and metric. Let
+``i0`` be the index of the sweep step whose spectrum gave the first candidate.
+The unit then visits the steps ``i0 + 1``, ``i0 - 1``, ``i0 + 2``,
+``i0 - 2`` up to ``i0 + D`` and ``i0 - D`` in that order, and skips every step
+whose index lies outside ``-S`` to ``S``. Each visit is an ordinary step (one
+add-mode write from the present NCO offset to ``i step_bins``, the settle,
+``n_spectra_m1 + 1`` spectra and the candidate test). While the search runs,
+the best line excludes window centres exactly like an exclusion entry with
+``x = v`` of the best line, so a line already held cannot come back as a
+candidate. It is useful to set ``excl_bins`` to at least 2M, so that windows
+that only overlap the line are excluded too.
+
+A candidate found in a visited step raises ``SIDE_CANDIDATE`` and is verified
+as usual. If the verification passes, the unit raises ``LINE_HELD``, and the
+line replaces the best one when its metric is larger (the earlier line stays on
+a tie). If it fails, the unit raises ``SIDE_REJECTED`` and enters the candidate
+into the exclusion list. Either way the search goes on with the next step of
+the list. After the last one the unit hands the best line over with the move
+``d`` given in Sweep, where ``o`` is now the offset of the last step or
+candidate visited, and raises ``VERIFIED`` 64 clocks after the write. No
+``SWEEP_END`` is raised and the exclusion list is not aged during the search.
+
+In the example above with ``D = 1`` the events are ``CANDIDATE`` (sideband,
+step 0), ``LINE_HELD``, ``SIDE_CANDIDATE`` (carrier, step +1, found in bin
+``614 - 780 + 512 = 346``), ``LINE_HELD`` and ``VERIFIED`` with ``v = 614``.
+Step -1 is visited too and finds nothing. The search costs up to ``2D`` steps
+and ``2D`` verifications, so the sequencer's verification timeout must cover it.
 
 Start, cancel and status
 ------------------------
@@ -399,34 +523,44 @@ exclusion list.
    * - Field
      - Meaning
    * - ``event_kind``
-     - one-clock pulse of ``CANDIDATE``, ``VERIFIED``, ``REJECTED`` or
-       ``SWEEP_END``, otherwise ``NONE``
+     - one-clock pulse of ``CANDIDATE`` (1), ``VERIFIED`` (2), ``REJECTED``
+       (3), ``SWEEP_END`` (4), ``SIDE_CANDIDATE`` (5), ``LINE_HELD`` (6) or
+       ``SIDE_REJECTED`` (7), otherwise ``NONE`` (0)
    * - ``busy``
      - high from the clock after a start until the clock of ``VERIFIED`` or a
        cancel
    * - ``verifying``
      - high from ``CANDIDATE`` until the matching ``VERIFIED`` or
-       ``REJECTED``
+       ``REJECTED``, so it stays high through a sideband search
    * - ``freq``
-     - absolute NCO frequency of the line: at ``CANDIDATE`` and ``REJECTED``
-       ``F + (c - 512) bin_freq 2^16`` for the candidate, at ``VERIFIED``
-       ``F + q bin_freq 2^10``, where ``F`` is ``nco_status_i.freq`` on the
-       clock of the corresponding write
+     - absolute NCO frequency of the line: at ``CANDIDATE`` and
+       ``SIDE_CANDIDATE`` ``F + (c - 512) bin_freq 2^16`` for the candidate, at
+       ``VERIFIED``
+       ``F + d bin_freq 2^10`` with ``d`` the final move in 1/64 bin (see
+       Sweep). ``F`` is ``nco_status_i.freq`` on the clock on which the
+       corresponding write is on ``nco_cmd_o``, which is the frequency before
+       the write because the NCO applies a write after that clock
    * - ``frac_bin``
-     - ``frac`` at ``VERIFIED``, 0 at the other events
+     - ``frac`` at ``VERIFIED`` and ``LINE_HELD``, 0 at the other events
    * - ``peak_bin``
      - peak centre ``c`` of the spectrum behind the event
    * - ``peak_log2``
      - ``metric`` of that spectrum, clamped to 0 below
    * - ``line_offset``
-     - offset of the line from the frame in bins
+     - offset of the line from the frame in whole bins, ``o + (c - 512)`` of
+       the spectrum that found it. At ``LINE_HELD`` it is ``v``, that is
+       ``o + (c - 512)`` of the verification spectrum with ``o`` the NCO
+       offset during that verification. At ``VERIFIED`` it is ``v`` of the
+       line handed over. It is never rounded from ``q``
    * - ``sweep_count``
      - completed sweeps since the start
 
 The result fields change only with an event and hold otherwise. ``SWEEP_END``
-changes only ``sweep_count``. ``CANDIDATE`` and ``REJECTED`` of one candidate
-report the same ``freq`` and ``line_offset``, and ``REJECTED`` reports the
-``peak_bin`` and ``peak_log2`` of the verification spectrum.
+changes only ``sweep_count``. ``REJECTED`` and ``SIDE_REJECTED`` keep the
+``freq`` and ``line_offset`` of their candidate event and report the
+``peak_bin`` and ``peak_log2`` of the verification spectrum. ``LINE_HELD``
+keeps ``freq`` and reports ``frac_bin``, ``peak_bin``, ``peak_log2`` and
+``line_offset`` of the verification spectrum.
 
 Budgets
 -------

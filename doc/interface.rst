@@ -522,7 +522,7 @@ read after reset the captured values are zero.
      - 15:0
      - ``GAIN_LOG2``
      - 0
-     - Applied AGC gain, log2 in Q8.8
+     - Applied AGC gain, log2 of the amplitude gain, signed Q8.8
    * - 0x01C
      - ``TRK_STATUS``
      - 15:0
@@ -676,6 +676,9 @@ chain and the AGC deliver.
    * - 12
      - ``PPS``
      - A rising edge of ``pps_i`` was seen
+   * - 13
+     - ``AGC_GAIN_LIMIT``
+     - The AGC gain was limited to -24.0 or ``GAIN_MAX``
 
 Front end
 ~~~~~~~~~
@@ -795,7 +798,12 @@ passes every commit check.
 Tracking and AGC
 ~~~~~~~~~~~~~~~~
 
-Field formats are in :doc:`tracking`. Every field here is live class.
+Field formats are in :doc:`tracking`. Every field here is live class. Each
+loop coefficient holds a mantissa in bits 31:6 and a right shift in bits 5:0.
+The tracking unit also receives two values that have no register of their
+own: the tracking limits ``FMIN`` and ``FMAX`` of the front end, and the ADC
+samples per loop sample, R x 2^(H+1) x D, taken from the active restart
+fields (600 for the reset set).
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +838,13 @@ Field formats are in :doc:`tracking`. Every field here is live class.
      - 23:20
      - ``LOCK_AVG_SHIFT``
      - 0
-     - Lock average time constant
+     - Lock average shift
+   * -
+     -
+     - 27:24
+     - ``FLL_AVG_SHIFT``
+     - 0
+     - FLL convergence average shift
    * - 0x144
      - ``TRK_FLL_C1``
      - 31:0
@@ -872,31 +886,31 @@ Field formats are in :doc:`tracking`. Every field here is live class.
      - 15:0
      - ``FLL_CONV_THRESH``
      - 0
-     - FLL convergence threshold
+     - FLL convergence threshold, unsigned, 2^-20 turn per update
    * -
      -
      - 31:16
      - ``FLL_CONV_DWELL``
      - 0
-     - FLL convergence dwell
+     - Consecutive passing FLL updates for convergence
    * - 0x160
      - ``TRK_LOCK``
      - 15:0
      - ``LOCK_THRESH``
      - 0
-     - Lock threshold
+     - Lock threshold, signed Q1.15
    * -
      -
      - 31:16
      - ``UNLOCK_THRESH``
      - 0
-     - Unlock threshold
+     - Unlock threshold, signed Q1.15
    * - 0x180
      - ``AGC_TARGET``
      - 15:0
      - ``TARGET``
      - 0
-     - Carrier power per sample after the AGC, log2 Q8.8
+     - Carrier power per sample after the AGC, log2, unsigned Q8.8
    * -
      -
      - 19:16
@@ -908,13 +922,13 @@ Field formats are in :doc:`tracking`. Every field here is live class.
      - 15:0
      - ``GAIN_INIT``
      - 0
-     - log2 gain loaded at an AGC reset, Q8.8
+     - Gain loaded at an AGC reset, log2 of the amplitude gain, signed Q8.8
    * -
      -
      - 31:16
      - ``GAIN_MAX``
      - 0
-     - Largest log2 gain, Q8.8
+     - Largest gain, log2 of the amplitude gain, signed Q8.8
 
 Acquisition
 ~~~~~~~~~~~

@@ -2,8 +2,10 @@
 // add-mode writes, so the search ramp keeps running, and at every step the
 // unit captures channel 0, runs the FFT and the power pass, and tests the best
 // window against the noise density. A candidate is verified at once with the
-// NCO moved onto it, a verified line is handed over with the NCO left on it,
-// and a rejected one goes into a four-entry exclusion list.
+// NCO moved onto it, and a rejected one goes into a four-entry exclusion list.
+// With a sideband search set, a verified line is held while the steps around
+// the one that found it are searched again, and the strongest verified line is
+// handed over with the NCO left on it.
 module mbt_acq
   import mbt_pkg::*;
 (
@@ -30,6 +32,8 @@ module mbt_acq
   localparam int unsigned INBAND_W = 48;
   localparam int unsigned EXCL_W = 22;
   localparam int unsigned EXCL_ENTRIES = 4;
+  localparam int unsigned SEARCH_EXCL = EXCL_ENTRIES + 1;
+  localparam int unsigned INDEX_W = 11;
   localparam int unsigned TAPS = 7;
   localparam int unsigned METRIC_W = 18;
   localparam int unsigned FRAC_W = 16;
@@ -51,6 +55,7 @@ module mbt_acq
     ST_DECIDE,
     ST_JUDGE,
     ST_ADVANCE,
+    ST_SIDEBAND,
     ST_HANDOVER
   } acq_state_e;
 
@@ -65,6 +70,14 @@ module mbt_acq
     logic signed [OFFSET_W-1:0] offset;
     logic [7:0]                 count;
   } excl_entry_t;
+
+  // 64 d + frac as a narrow add on d, since |frac| < 256
+  function automatic logic signed [MULT_W-1:0] sixty_fourths(
+      input logic signed [OFFSET_W:0] distance, input logic signed [FRAC_W-1:0] fraction);
+    logic signed [OFFSET_W:0] whole;
+    whole         = distance + (OFFSET_W + 1)'(fraction >>> 6);
+    sixty_fourths = (MULT_W'(whole) << 6) | MULT_W'(fraction[5:0]);
+  endfunction
 
   function automatic logic [2*FREQ_W-1:0] csa(
       input logic [FREQ_W-1:0] a, input logic [FREQ_W-1:0] b, input logic [FREQ_W-1:0] c);
@@ -196,24 +209,28 @@ module mbt_acq
       .power_o       (bin_power)
   );
 
-  excl_entry_t                    excl_q       [EXCL_ENTRIES];
-  logic        [EXCL_ENTRIES-1:0] excl_valid;
-  logic signed [      EXCL_W-1:0] excl_lo_q    [EXCL_ENTRIES];
-  logic signed [      EXCL_W-1:0] excl_hi_q    [EXCL_ENTRIES];
-  logic                           peak_done;
-  logic                           peak_found;
-  logic        [       BIN_W-1:0] peak_bin;
-  logic        [    WINDOW_W-1:0] window_power;
-  logic        [    INBAND_W-1:0] inband_power;
-  logic        [     POWER_W-1:0] neighbours   [        TAPS];
+  excl_entry_t                   excl_q       [EXCL_ENTRIES];
+  logic        [SEARCH_EXCL-1:0] excl_valid;
+  logic signed [     EXCL_W-1:0] excl_lo_q    [ SEARCH_EXCL];
+  logic signed [     EXCL_W-1:0] excl_hi_q    [ SEARCH_EXCL];
+  logic                          side_phase_q;
+  logic                          peak_done;
+  logic                          peak_found;
+  logic        [      BIN_W-1:0] peak_bin;
+  logic        [   WINDOW_W-1:0] window_power;
+  logic        [   INBAND_W-1:0] inband_power;
+  logic        [    POWER_W-1:0] neighbours   [        TAPS];
 
   always_comb begin
     for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
       excl_valid[e] = excl_q[e].valid;
     end
+    excl_valid[EXCL_ENTRIES] = side_phase_q;
   end
 
-  mbt_peak_search u_peak (
+  mbt_peak_search #(
+      .EXCL_ENTRIES(SEARCH_EXCL)
+  ) u_peak (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .abort_i       (abort),
@@ -317,6 +334,62 @@ module mbt_acq
     end
     next_offset = next_negative ? -$signed(next_magnitude) : $signed(next_magnitude);
   end
+
+  // ---------------------------------------------------------------------------
+  // Sideband steps: origin +1, -1, +2, -2 ... +D, -D, inside the span
+  // ---------------------------------------------------------------------------
+  logic        [         7:0] side_k_q;
+  logic                       side_negative_q;
+  logic        [OFFSET_W-1:0] side_magnitude_q;
+  logic signed [METRIC_W-1:0] best_metric_q;
+  logic signed [OFFSET_W-1:0] best_line_q;
+  logic        [   BIN_W-1:0] best_bin_q;
+  logic        [        15:0] best_log2_q;
+  logic signed [  FRAC_W-1:0] best_frac_q;
+  logic        [         8:0] side_next_k;
+  logic        [OFFSET_W-1:0] side_next_magnitude;
+  logic                       side_done;
+  logic signed [ INDEX_W-1:0] origin_index;
+  logic signed [ INDEX_W-1:0] side_index;
+  logic        [ INDEX_W-1:0] side_distance;
+  logic                       side_in_span;
+  logic signed [OFFSET_W-1:0] origin_offset;
+  logic signed [OFFSET_W-1:0] side_offset;
+
+  always_comb begin
+    side_next_k = side_negative_q ? 9'(side_k_q) + 9'd1 : 9'(side_k_q);
+    side_next_magnitude = side_negative_q ? side_magnitude_q + OFFSET_W'(cfg_i.step_bins) :
+        side_magnitude_q;
+    side_done = side_next_k > 9'(cfg_i.sideband_steps);
+    origin_index = step_negative_q ? -$signed(INDEX_W'(step_index_q)) :
+        $signed(INDEX_W'(step_index_q));
+    side_index = side_negative_q ? origin_index + $signed(INDEX_W'(side_next_k)) :
+        origin_index - $signed(INDEX_W'(side_next_k));
+    side_distance = side_index[INDEX_W-1] ? INDEX_W'(-side_index) : INDEX_W'(side_index);
+    side_in_span = side_distance <= INDEX_W'(span);
+    origin_offset = step_negative_q ? -$signed(step_magnitude_q) : $signed(step_magnitude_q);
+    side_offset = side_negative_q ? origin_offset + $signed(side_next_magnitude) :
+        origin_offset - $signed(side_next_magnitude);
+  end
+
+  logic signed [OFFSET_W:0] move_to_side;
+  logic signed [OFFSET_W:0] move_to_best;
+  logic signed [OFFSET_W:0] move_to_next;
+  assign move_to_side = $signed(
+      (OFFSET_W + 1)'(side_offset)
+  ) - $signed(
+      (OFFSET_W + 1)'(nco_offset_q)
+  );
+  assign move_to_best = $signed(
+      (OFFSET_W + 1)'(best_line_q)
+  ) - $signed(
+      (OFFSET_W + 1)'(nco_offset_q)
+  );
+  assign move_to_next = $signed(
+      (OFFSET_W + 1)'(next_offset)
+  ) - $signed(
+      (OFFSET_W + 1)'(nco_offset_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Offset product q x bin_freq, serial carry-save then a chunked add
@@ -446,6 +519,15 @@ module mbt_acq
       pending_bin_q       <= '0;
       pending_log2_q      <= '0;
       pending_frac_q      <= '0;
+      side_phase_q        <= 1'b0;
+      side_k_q            <= '0;
+      side_negative_q     <= 1'b0;
+      side_magnitude_q    <= '0;
+      best_metric_q       <= '0;
+      best_line_q         <= '0;
+      best_bin_q          <= '0;
+      best_log2_q         <= '0;
+      best_frac_q         <= '0;
     end else begin
       nco_cmd_q           <= '0;
       status_q.event_kind <= ACQ_EV_NONE;
@@ -486,7 +568,7 @@ module mbt_acq
       if (!freq_busy_q && !nco_write && pending_candidate_q && !abort) begin
         pending_candidate_q  <= 1'b0;
         verifying_q          <= 1'b1;
-        status_q.event_kind  <= ACQ_EV_CANDIDATE;
+        status_q.event_kind  <= side_phase_q ? ACQ_EV_SIDE_CANDIDATE : ACQ_EV_CANDIDATE;
         status_q.verifying   <= 1'b1;
         status_q.freq        <= freq_sum_q;
         status_q.frac_bin    <= '0;
@@ -496,6 +578,7 @@ module mbt_acq
       end
 
       if (cancel) begin
+        side_phase_q        <= 1'b0;
         state_q             <= ST_IDLE;
         status_q.busy       <= 1'b0;
         status_q.verifying  <= 1'b0;
@@ -503,6 +586,7 @@ module mbt_acq
         pending_candidate_q <= 1'b0;
         freq_busy_q         <= 1'b0;
       end else if (restart) begin
+        side_phase_q         <= 1'b0;
         narrow_q             <= ctrl_i.narrow;
         verifying_q          <= 1'b0;
         pending_candidate_q  <= 1'b0;
@@ -638,20 +722,42 @@ module mbt_acq
                 move_kind_q        <= MOVE_CANDIDATE;
                 state_q            <= ST_PRODUCT;
               end else begin
-                state_q <= ST_ADVANCE;
+                state_q <= side_phase_q ? ST_SIDEBAND : ST_ADVANCE;
               end
+            end else if (verify_pass && cfg_i.sideband_steps != '0) begin
+              // Hold the line and search around the step that found it
+              verifying_q          <= 1'b0;
+              status_q.event_kind  <= ACQ_EV_LINE_HELD;
+              status_q.frac_bin    <= frac;
+              status_q.peak_bin    <= peak_bin;
+              status_q.peak_log2   <= metric_clamped;
+              status_q.line_offset <= nco_offset_q + OFFSET_W'(peak_offset);
+              if (!side_phase_q || metric > best_metric_q) begin
+                best_metric_q <= metric;
+                best_line_q   <= nco_offset_q + OFFSET_W'(peak_offset);
+                best_bin_q    <= peak_bin;
+                best_log2_q   <= metric_clamped;
+                best_frac_q   <= frac;
+              end
+              if (!side_phase_q) begin
+                side_phase_q     <= 1'b1;
+                side_k_q         <= '0;
+                side_negative_q  <= 1'b1;
+                side_magnitude_q <= '0;
+              end
+              state_q <= ST_SIDEBAND;
             end else if (verify_pass) begin
               candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
               pending_bin_q      <= peak_bin;
               pending_log2_q     <= metric_clamped;
               pending_frac_q     <= frac;
-              mult_q             <= (MULT_W'(peak_offset) <<< 6) + MULT_W'(frac);
+              mult_q             <= sixty_fourths((OFFSET_W + 1)'(peak_offset), frac);
               move_kind_q        <= MOVE_FINAL;
               state_q            <= ST_PRODUCT;
             end else begin
               verifying_q         <= 1'b0;
-              status_q.verifying  <= 1'b0;
-              status_q.event_kind <= ACQ_EV_REJECTED;
+              status_q.verifying  <= side_phase_q;
+              status_q.event_kind <= side_phase_q ? ACQ_EV_SIDE_REJECTED : ACQ_EV_REJECTED;
               status_q.peak_bin   <= peak_bin;
               status_q.peak_log2  <= metric_clamped;
               status_q.frac_bin   <= '0;
@@ -662,7 +768,30 @@ module mbt_acq
                     count: cfg_i.excl_sweeps
                 };
               end
-              state_q <= ST_ADVANCE;
+              state_q <= side_phase_q ? ST_SIDEBAND : ST_ADVANCE;
+            end
+          end
+
+          // One step per clock until a step inside the span, then the hand-over
+          ST_SIDEBAND: begin
+            if (side_done) begin
+              candidate_offset_q <= best_line_q;
+              pending_bin_q      <= best_bin_q;
+              pending_log2_q     <= best_log2_q;
+              pending_frac_q     <= best_frac_q;
+              mult_q             <= sixty_fourths(move_to_best, best_frac_q);
+              move_kind_q        <= MOVE_FINAL;
+              state_q            <= ST_PRODUCT;
+            end else begin
+              side_k_q         <= side_next_k[7:0];
+              side_negative_q  <= !side_negative_q;
+              side_magnitude_q <= side_next_magnitude;
+              if (side_in_span) begin
+                nco_offset_q <= side_offset;
+                mult_q       <= MULT_W'(move_to_side) <<< 6;
+                move_kind_q  <= MOVE_STEP;
+                state_q      <= ST_PRODUCT;
+              end
             end
           end
 
@@ -683,7 +812,7 @@ module mbt_acq
             step_negative_q  <= next_negative;
             step_magnitude_q <= next_magnitude;
             nco_offset_q     <= next_offset;
-            mult_q           <= (MULT_W'(next_offset) - MULT_W'(nco_offset_q)) <<< 6;
+            mult_q           <= MULT_W'(move_to_next) <<< 6;
             move_kind_q      <= MOVE_STEP;
             state_q          <= ST_PRODUCT;
           end
@@ -700,6 +829,7 @@ module mbt_acq
               status_q.peak_log2   <= pending_log2_q;
               status_q.line_offset <= candidate_offset_q;
               verifying_q          <= 1'b0;
+              side_phase_q         <= 1'b0;
               state_q              <= ST_IDLE;
             end
           end
@@ -722,6 +852,10 @@ module mbt_acq
         excl_hi_q[e] <= EXCL_W'(excl_q[e].offset) + EXCL_W'(cfg_i.excl_bins) - EXCL_W'(nco_offset_q)
                         + EXCL_W'(DC_BIN);
       end
+      excl_lo_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) - EXCL_W'(cfg_i.excl_bins)
+                                 - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
+      excl_hi_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) + EXCL_W'(cfg_i.excl_bins)
+                                 - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
     end
   end
 
@@ -762,6 +896,15 @@ module mbt_acq
   `MBT_ASSERT(excl_one_insert_a,
               status_q.event_kind == ACQ_EV_REJECTED && cfg_i.excl_sweeps != '0 |-> excl_q[$past
               (excl_slot)].valid, clk_i, rst_ni)
+  `MBT_ASSERT(side_phase_busy_a, side_phase_q |-> status_q.busy && status_q.verifying, clk_i,
+              rst_ni)
+  `MBT_ASSERT(held_only_with_sideband_a,
+              status_q.event_kind == ACQ_EV_LINE_HELD |-> cfg_i.sideband_steps != '0, clk_i, rst_ni)
+  `MBT_ASSERT(side_step_bounded_a, side_phase_q |-> side_k_q <= cfg_i.sideband_steps, clk_i, rst_ni)
+  `MBT_COVER(
+      best_line_replaced_c,
+      side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass && metric > best_metric_q,
+      clk_i, rst_ni)
   `MBT_ASSERT(product_in_state_a, product_done |-> state_q == ST_PRODUCT, clk_i, rst_ni)
   `MBT_COVER(capture_saturated_c, sat_re || sat_im, clk_i, rst_ni)
   `MBT_COVER(write_after_load_c, load_seen_q && nco_cmd_q.valid, clk_i, rst_ni)

@@ -9,7 +9,7 @@ module mbt_peak_search #(
     localparam int unsigned WINDOW_W = 40,
     localparam int unsigned INBAND_W = 48,
     localparam int unsigned EXCL_W = 22,
-    localparam int unsigned EXCL_ENTRIES = 4,
+    parameter int unsigned EXCL_ENTRIES = 5,
     localparam int unsigned TAPS = 7
 ) (
     input  logic                           clk_i,

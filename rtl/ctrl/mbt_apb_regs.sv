@@ -55,8 +55,9 @@ module mbt_apb_regs
   `include "mbt_assert.svh"
 
   localparam int unsigned CHECKS = 6;
-  localparam int unsigned FLAG_W = 13;
+  localparam int unsigned FLAG_W = 14;
   localparam logic [11:0] COEF_BASE = 12'h200;
+  localparam int unsigned LOOP_DECIM_W = 20;
 
   localparam logic [31:0] ID_VALUE = 32'h4D42_5452;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -176,20 +177,21 @@ module mbt_apb_regs
   logic                    enable_q;
   logic                    enable_rise;
   logic [FLAG_W-1:0] flags_q, flags_set, flags_clear;
-  logic                  pps_q;
-  logic                  restart_hit;
-  logic     [CHECKS-1:0] check_fail_q;
-  logic     [       7:0] recovery_shown;
+  logic                        pps_q;
+  logic                        restart_hit;
+  logic     [      CHECKS-1:0] check_fail_q;
+  logic     [             7:0] recovery_shown;
 
-  logic     [      31:0] nco_freq_hi_word;
-  logic     [      31:0] nco_rate_word;
-  logic     [      31:0] acq_freq_lo_word;
-  logic     [      31:0] acq_freq_hi_word;
-  logic     [      31:0] acq_peak_word;
-  logic     [      31:0] acq_metric_word;
-  logic     [      31:0] acq_offset_word;
-  logic                  flush_q;
-  nco_cmd_t              host_cmd_q;
+  logic     [            31:0] nco_freq_hi_word;
+  logic     [            31:0] nco_rate_word;
+  logic     [            31:0] acq_freq_lo_word;
+  logic     [            31:0] acq_freq_hi_word;
+  logic     [            31:0] acq_peak_word;
+  logic     [            31:0] acq_metric_word;
+  logic     [            31:0] acq_offset_word;
+  logic                        flush_q;
+  nco_cmd_t                    host_cmd_q;
+  logic     [LOOP_DECIM_W-1:0] loop_decim_q;
 
   // -------------------------------------------------------------------------
   // Address decode and read mux
@@ -297,6 +299,7 @@ module mbt_apb_regs
           read_word[11:8]  = trk_shadow_q.pll_sum_log2;
           read_word[16]    = trk_shadow_q.pll_third_order;
           read_word[23:20] = trk_shadow_q.lock_avg_shift;
+          read_word[27:24] = trk_shadow_q.fll_avg_shift;
         end
         ADDR_TRK_FLL_C1: read_word = trk_shadow_q.fll_c1;
         ADDR_TRK_FLL_C2: read_word = trk_shadow_q.fll_c2;
@@ -415,6 +418,7 @@ module mbt_apb_regs
           trk_shadow_d.pll_sum_log2    = write_word[11:8];
           trk_shadow_d.pll_third_order = write_word[16];
           trk_shadow_d.lock_avg_shift  = write_word[23:20];
+          trk_shadow_d.fll_avg_shift   = write_word[27:24];
         end
         ADDR_TRK_FLL_C1:       trk_shadow_d.fll_c1 = write_word;
         ADDR_TRK_FLL_C2:       trk_shadow_d.fll_c2 = write_word;
@@ -588,8 +592,26 @@ module mbt_apb_regs
     frontend_cfg_o.limit_hi   = live_active_q.frontend.limit_hi;
   end
 
+  // ADC samples per loop sample, R x 2^(H+1) x D, below 2^17 for every
+  // legal set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_decim_q <= '0;
+    end else begin
+      loop_decim_q <= (LOOP_DECIM_W'(fe_restart_q.cic_ratio) * LOOP_DECIM_W'(dec_active_q.fir_decim))
+          << (dec_active_q.hb_count + HB_COUNT_W'(1));
+    end
+  end
+
+  // The loop limits its own states to the NCO tracking limits
+  always_comb begin
+    track_cfg_o            = live_active_q.track;
+    track_cfg_o.loop_decim = loop_decim_q;
+    track_cfg_o.limit_lo   = live_active_q.frontend.limit_lo;
+    track_cfg_o.limit_hi   = live_active_q.frontend.limit_hi;
+  end
+
   assign decim_cfg_o = dec_active_q;
-  assign track_cfg_o = live_active_q.track;
   assign agc_cfg_o = live_active_q.agc;
   assign acq_cfg_o = acq_active_q;
   assign seq_cfg_o = live_active_q.seq;
@@ -638,6 +660,7 @@ module mbt_apb_regs
     flags_set[FLAG_COMMIT_REFUSED] = commit_refused;
     flags_set[FLAG_INTEGRATOR_SAT] = track_status_i.integrator_sat;
     flags_set[FLAG_PPS] = pps_i && !pps_q;
+    flags_set[FLAG_AGC_GAIN_LIMIT] = agc_status_i.gain_limit;
     flags_clear = (write_en && addr == ADDR_FLAGS) ? pwdata_i[FLAG_W-1:0] &
         strobe_mask[FLAG_W-1:0] : '0;
   end

@@ -58,5 +58,6 @@ package mbt_reg_pkg;
   localparam int unsigned FLAG_COMMIT_REFUSED = 10;
   localparam int unsigned FLAG_INTEGRATOR_SAT = 11;
   localparam int unsigned FLAG_PPS = 12;
+  localparam int unsigned FLAG_AGC_GAIN_LIMIT = 13;
 
 endpackage

@@ -1,0 +1,7 @@
+-F common/common.f
+-F frontend/frontend.f
+-F decim/decim.f
+-F track/track.f
+-F acq/acq.f
+-F ctrl/ctrl.f
+-F top/top.f
