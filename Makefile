@@ -1,0 +1,34 @@
+# Mashhad-BTR build and test entry points
+SHELL := /bin/bash
+PYTHON ?= python3
+TOP := mbt_top
+FILELIST := rtl/mbt.f
+BENCHES := frontend decim track acq top
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-draw coverage clean $(addprefix test-,$(BENCHES))
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -F $(FILELIST) --top-module $(TOP)
+
+lint-slang:
+	slang --top $(TOP) -F $(FILELIST) --error-limit=50
+
+test: $(addprefix test-,$(BENCHES))
+
+$(addprefix test-,$(BENCHES)): test-%:
+	$(PYTHON) dv/run.py $*
+
+coverage:
+	$(PYTHON) dv/coverage.py $(BENCHES)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+clean:
+	rm -rf build

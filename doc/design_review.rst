@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no part
+in it and who saw only the requirements and the plan. They worked concrete
+cases through it and reported only the faults they could show with a failing
+case. A second reading of the plan added the cases in the second table. Each
+row gives the fix that went into the specification and the test or run that
+covers it. A row whose test is not written yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Discriminators on single loop samples. At 35 dB-Hz a loop sample is
+       -2 dB SNR at 5 kSPS and -25 dB at 1 MSPS, the arctangent loses most
+       of its slope and its noise is about twice linear theory.
+     - high
+     - A coherent accumulator of M samples feeds the CORDIC, with separate M
+       for FLL and PLL. The loop updates once per sum and its coefficients are
+       designed for the discrete loop with its update period and delay.
+     - ``make test-track``: RMS phase error against Bn/(C/N0).
+   * - The candidate goes stale under Doppler rate. A 21-step sweep at
+       125 kSPS lasts 2.8 s, so a 5 kHz/s carrier is 110 bins away by
+       verification. Absolute NCO loads also drop the search ramp.
+     - high
+     - The sweep is relative to a frame frequency that advances at the search
+       rate, every retune is an add-mode write, and a candidate is verified
+       straight after the step that found it.
+     - ``make test-acq``: Doppler ramp with a search rate 1% wrong.
+   * - Holdover holds a lagged frequency. An exponential average of a
+       5 kHz/s ramp lags by up to 1.5 kHz, and a power-of-two interval in
+       loop samples is not a shift in NCO rate units.
+     - high
+     - Alpha-beta tracker referred to the interval midpoint, corrected only
+       by intervals wholly in lock with good C/N0, on an ADC-sample time base,
+       with the rate conversion done by the shared divider.
+     - Not built yet. The holdover bench is part of the holdover work.
+   * - The NCO clamp equals the search window, so a LEO pass with +850 kHz
+       Doppler and a +/-20 kHz window is lost within seconds.
+     - high
+     - Separate host tracking limits clamp the NCO in every state. The search
+       window only bounds the sweep.
+     - ``make test-frontend``: clamp at each limit.
+   * - The clamp inside the one-clock frequency recurrence needs about 3.5 ns
+       against 1.667 ns, and a recurrence cannot be pipelined.
+     - medium
+     - A pipelined late comparator against each limit minus a guard, which
+       then zeroes the rate and loads a value inside the limit through the
+       skewed write path.
+     - ``make test-frontend`` (clamp tests). Timing: ``make synth``.
+   * - HOLDOVER and FLL can alternate forever under scintillation, each visit
+       inside its own counter.
+     - medium
+     - A recovery budget counts HOLDOVER entries and is cleared only after
+       PLL lock has held for a dwell. When it runs out the sequencer leaves
+       for REACQUIRE.
+     - Not built yet. The bound is stated in the control specification.
+   * - SEARCH and VERIFY can loop on a strong spurious line that wins every
+       sweep and seldom verifies.
+     - medium
+     - A four-entry exclusion list of failed candidates, held for a host-set
+       number of sweeps, and the sweep goes on from the next step.
+     - ``make test-acq``: beacon beside a stronger wideband hump.
+   * - A missing or early PPS makes timestamps repeat, and a glitch edge
+       advances the seconds for good.
+     - medium
+     - Flywheel at the last measured period with a free-running flag, and an
+       acceptance window around the expected edge.
+     - Not built yet. Timestamps are part of the record work.
+   * - The 100-seed acquisition statistic at the top level would take
+       5e8 to 2e9 clocks.
+     - high
+     - The statistic runs at the acquisition bench, fed back to back. One or
+       two seeds run at the top level.
+     - ``make test-acq`` (statistic) and ``make test-top`` (main path).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Once the NCO clamp trips it reloads the limit, so the comparator stays
+       tripped and stale results undo every later in-range write.
+     - high
+     - The clamp loads a value inside the trip threshold and discards
+       comparator results older than the latest frequency write.
+     - ``make test-frontend``: clamp release test.
+   * - FLL and PLL can alternate forever outside the recovery budget when
+       lock breaks before the dwell while C/N0 is good.
+     - medium
+     - PLL-to-FLL returns count against the same recovery budget, which is
+       cleared only after the lock dwell. FLL leaves for the search when it
+       runs out.
+     - Sequencer assertion. Directed test not written yet.
+   * - Holdover keeps the estimates of an earlier carrier after a new
+       acquisition.
+     - medium
+     - A successful verification loads both estimates from the NCO, and the
+       first qualifying interval loads the measured values.
+     - Not built yet. Rule in the holdover specification.
+   * - A PPS edge one clock late is counted twice or makes time repeat.
+     - medium
+     - A PPS is declared missing only when its window closes, and the count
+       is then preset to the clocks elapsed since the expected edge.
+     - Not built yet. Rule in the timestamp specification.
+   * - The AGC headroom is used up by noise at low C/N0, so channel 0 clips
+       and ratios between channels change.
+     - medium
+     - The AGC target and maximum gain leave about 45 dB above the levelled
+       carrier.
+     - ``make test-track`` (AGC level). Top-level check not written yet.
+   * - A steady telemetry sideband passes verification while the carrier is
+       outside the band.
+     - medium
+     - Line discrimination checks the steps within a host-set distance of a
+       verified line and hands over the strongest.
+     - See the known issues if not built.

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply each planted fault of mutants.tsv to a copy of the tree and run its test."""
+
+import concurrent.futures
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).parent
+WORK = ROOT / "build" / "mutants"
+
+
+def enabled_units():
+    text = (HERE / "enabled.txt").read_text().splitlines()
+    return {line.split("#", 1)[0].strip() for line in text} - {""}
+
+
+def apply(copy, row):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) != 1:
+        return False
+    index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(row):
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+    if not apply(copy, row):
+        return row, "LINE GONE"
+    result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"],
+                             "--test", row["test"], "--jobs", "1", "--timeout", "600"],
+                            cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (copy / "result.log").write_text(result.stdout)
+    if "build failed" in result.stdout:
+        return row, "DOES NOT BUILD"
+    if "wall-clock limit" in result.stdout:
+        return row, "SURVIVED (wall-clock limit, no kill)"
+    if result.returncode != 0:
+        return row, "KILLED"
+    return row, "SURVIVED"
+
+
+def main():
+    lines = [l for l in (HERE / "mutants.tsv").read_text().splitlines() if l and not l.startswith("#")]
+    header = lines[0].split("\t")
+    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+    units = enabled_units()
+    chosen = [r for r in rows if r["unit"] in units]
+    waived = {}
+    waiver_file = HERE / "waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line and not line.startswith("#"):
+                mutant, reason = line.split("\t", 1)
+                waived[mutant] = reason
+    print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+        for row, state in pool.map(run, chosen):
+            note = ""
+            if state != "KILLED":
+                if row["id"] in waived:
+                    note = f" (waived: {waived[row['id']]})"
+                else:
+                    bad += 1
+            print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}")
+    killed = len(chosen) - bad
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Build one bench and run its tests from dv/<bench>/tests.list."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+
+
+def read_tests(bench_dir):
+    tests = []
+    for line in (bench_dir / "tests.list").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        known_fail = words[0] == "known-fail"
+        if known_fail:
+            words = words[1:]
+        tests.append({
+            "name": words[0],
+            "seed": int(words[1]),
+            "plusargs": words[2:],
+            "known_fail": known_fail,
+        })
+    return tests
+
+
+def verilator_build(bench, bench_dir, build_dir, coverage):
+    obj = build_dir / "obj"
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-O2", "-j", str(os.cpu_count() or 2),
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--top-module", f"tb_{bench}",
+        "-F", str(bench_dir / "bench.f"),
+        "-Mdir", str(obj), "-o", "Vtb",
+    ]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    return cmd, [str(obj / "Vtb")]
+
+
+def external_build(bench, bench_dir, build_dir):
+    # The simulator commands come from the make include that selects it.
+    fields = {"top": f"tb_{bench}", "bench_f": str(bench_dir / "bench.f"), "build": str(build_dir),
+              "seed": "{seed}"}
+    build = shlex.split(os.environ["MBT_SIM_BUILD"].format(**fields))
+    run = shlex.split(os.environ["MBT_SIM_RUN"].format(**fields))
+    return build, run
+
+
+def run_test(test, run_cmd, bench_dir, build_dir, timeout, coverage):
+    out = build_dir / test["name"]
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "sim.log"
+    args = ["--test", test["name"], "--seed", str(test["seed"]), "--out", str(out)]
+    start = time.time()
+
+    def step(cmd, **kw):
+        return subprocess.run(cmd, cwd=out, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout, **kw)
+
+    try:
+        stim = bench_dir / "stim.py"
+        if stim.exists():
+            result = step([sys.executable, str(stim)] + args)
+            (out / "stim.log").write_text(result.stdout)
+            if result.returncode != 0:
+                return test, False, "stimulus generator failed", time.time() - start
+        plus = [f"+test={test['name']}", f"+seed={test['seed']}", f"+out={out}"]
+        plus += [f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"]
+        if coverage:
+            plus.append(f"+verilator+coverage+file+{out / 'coverage.dat'}")
+        sim = [word.replace("{seed}", str(test["seed"])) for word in run_cmd]
+        result = step(sim + plus + test["plusargs"])
+        log.write_text(result.stdout)
+        if result.returncode != 0:
+            return test, False, f"simulator exit {result.returncode}", time.time() - start
+        if FAIL_PATTERN.search(result.stdout):
+            return test, False, "error in log", time.time() - start
+        if "TEST PASSED" not in result.stdout:
+            return test, False, "no TEST PASSED line", time.time() - start
+        check = bench_dir / "check.py"
+        if check.exists():
+            result = step([sys.executable, str(check)] + args)
+            (out / "check.log").write_text(result.stdout)
+            if result.returncode != 0:
+                return test, False, "checker failed", time.time() - start
+    except subprocess.TimeoutExpired:
+        return test, False, f"wall-clock limit of {timeout} s", time.time() - start
+    return test, True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("bench")
+    parser.add_argument("--test", action="append", help="run only these tests")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true")
+    opts = parser.parse_args()
+
+    bench_dir = ROOT / "dv" / opts.bench
+    build_dir = ROOT / "build" / (opts.bench + ("_cov" if opts.coverage else ""))
+    build_dir.mkdir(parents=True, exist_ok=True)
+    tests = read_tests(bench_dir)
+    if opts.test:
+        tests = [t for t in tests if t["name"] in opts.test]
+        if not tests:
+            print(f"no test named {opts.test} in {opts.bench}")
+            return 1
+
+    if "MBT_SIM_BUILD" in os.environ and not opts.coverage:
+        build_cmd, run_cmd = external_build(opts.bench, bench_dir, build_dir)
+    else:
+        build_cmd, run_cmd = verilator_build(opts.bench, bench_dir, build_dir, opts.coverage)
+    result = subprocess.run(build_cmd, cwd=bench_dir, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    (build_dir / "build.log").write_text(result.stdout)
+    if result.returncode != 0:
+        print(result.stdout[-4000:])
+        print(f"{opts.bench}: build failed")
+        print(f"0 passed, {len(tests)} failed")
+        return 1
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        jobs = [pool.submit(run_test, t, run_cmd, bench_dir, build_dir, opts.timeout, opts.coverage)
+                for t in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            test, ok, why, seconds = job.result()
+            name = f"{opts.bench}/{test['name']}"
+            if test["known_fail"]:
+                known += 1
+                state = "KNOWN-FAIL, passes now" if ok else f"KNOWN-FAIL ({why})"
+            elif ok:
+                passed += 1
+                state = "PASS"
+            else:
+                failed += 1
+                state = f"FAIL ({why})"
+            print(f"{state:40s} {name} [{seconds:.0f} s]", flush=True)
+    if known:
+        print(f"{known} known-fail tests ran; they are listed as known issues in the README")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
