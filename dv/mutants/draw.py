@@ -60,7 +60,7 @@ def candidates():
                 code = text.split("//", 1)[0]
                 if not code.strip() or SKIP.match(code):
                     continue
-                if "assert" in code or "MBT_" in code:
+                if "assert" in code or "MBT_" in code or "rst_ni" in code:
                     continue
                 ops = [op for op in OPERATORS if op[0] in code]
                 if not ops:
@@ -84,8 +84,8 @@ def shuf(lines, count, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--control", type=int, default=15)
-    parser.add_argument("--data", type=int, default=15)
+    parser.add_argument("--control", type=int, default=3, help="control lines per unit")
+    parser.add_argument("--data", type=int, default=3, help="data lines per unit")
     parser.add_argument("--seed", default="mbt-mutants-1")
     parser.add_argument("--units", nargs="*", default=UNITS)
     opts = parser.parse_args()
@@ -104,9 +104,10 @@ def main():
     pool = [c for c in candidates() if c[0] in opts.units and (c[2], c[4]) not in taken]
     rows = list(existing)
     next_id = len(existing) + 1
-    for kind, count in (("control", opts.control), ("data", opts.data)):
-        keyed = {f"{c[2]}:{c[3]}": c for c in pool if c[1] == kind}
-        for key in shuf(sorted(keyed), count, f"{opts.seed}-{kind}"):
+    for unit, kind, count in [(u, k, n) for u in opts.units
+                              for k, n in (("control", opts.control), ("data", opts.data))]:
+        keyed = {f"{c[2]}:{c[3]}": c for c in pool if c[0] == unit and c[1] == kind}
+        for key in shuf(sorted(keyed), count, f"{opts.seed}-{unit}-{kind}"):
             unit, _, path, number, text, ops = keyed[key]
             old, new = ops[number % len(ops)]
             mutated = text.replace(old, new, 1)

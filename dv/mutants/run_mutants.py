@@ -37,8 +37,9 @@ def run(row):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
     if not apply(copy, row):
         return row, "LINE GONE"
-    result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"],
-                             "--test", row["test"], "--jobs", "1", "--timeout", "600"],
+    select = [] if row["test"] == "*" else ["--test", row["test"]]
+    result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"]] + select
+                            + ["--jobs", "2", "--timeout", "600"],
                             cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (copy / "result.log").write_text(result.stdout)
     if "build failed" in result.stdout:
