@@ -1,0 +1,3 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/decim/decim.f
+tb_decim.sv
