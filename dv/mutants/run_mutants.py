@@ -20,10 +20,15 @@ def enabled_units():
 def apply(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) != 1:
-        return False
-    index = matches[0]
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        index = number
+    else:
+        # The line moved: take it only where it is unique
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
