@@ -118,7 +118,9 @@ them to NCO units.
      - verification threshold on the same ratio
    * - ``verify_window``
      - unsigned 8 bits
-     - largest distance in bins of the verified peak from bin 512
+     - largest distance in bins of the verified peak from bin 512. It should
+       be at least 2M, because the candidate centre and the verification peak
+       centre can each lie M bins from the line
    * - ``excl_bins``
      - unsigned 8 bits
      - half-width of an exclusion entry in bins
@@ -163,9 +165,9 @@ the first at one NCO position (when N is more than 1) follow without a settle.
 
 The transform and the accumulation pass take fixed times, so the next capture
 of an average can be placed exactly. If the last set of a capture arrives on
-clock ``L``, the next capture stores the first valid set on clock ``L + 12,347``
-or later. Every set in between is dropped. For the last capture of an average
-the decision follows instead (see Budgets).
+clock ``L``, the next capture stores the first valid set on clock
+``L + 12,348`` or later. Every set in between is dropped. For the last capture
+of an average the decision follows instead (see Budgets).
 
 Each 24-bit component is reduced to 18 bits by a right shift of 6 with
 convergent rounding (round half to even) and saturation to
@@ -332,8 +334,8 @@ where ``E_n`` is the block exponent of this spectrum and ``E_ref`` that of the
 first spectrum of the same average. The first spectrum writes ``S_b = T``,
 later ones write ``S_b + T``, both saturated at 2^36 - 1. N spectra (1 to 256)
 are averaged at a sweep step and ``n_verify_m1 + 1`` for a verification, both
-exactly as configured. The pass spends two clocks per bin because the power RAM has one port (a
-read and a write per bin).
+exactly as configured. The pass spends two clocks per bin because the power
+RAM has one port (a read and a write per bin).
 
 Peak and noise on the fly
 -------------------------
@@ -395,8 +397,9 @@ A verified peak is refined by the weighted mean of its window, computed with
 ``frac`` is in 1/64 bin (at most 64M in magnitude) and is 0 when ``den`` is 0
 or M is 0. With M = 0 there is no interpolation at all, and a carrier between
 two bins is reported up to half a bin off before any verification error, so
-the half-bin detection target needs M of 1 or more. The line offset from the NCO is ``q = 64 (c - 512) + frac`` in
-1/64 bin, that is ``q x bin_freq x 2^10`` in ``freq_t`` units. The weighted
+the half-bin detection target needs M of 1 or more. The line offset from the
+NCO is ``q = 64 (c - 512) + frac`` in 1/64 bin, that is
+``q x bin_freq x 2^10`` in ``freq_t`` units. The weighted
 mean is biased towards the peak bin for a carrier between bins (0.42 bin for a
 true 0.5 with M = 1), which the half-bin target allows.
 
@@ -535,9 +538,8 @@ exclusion list.
    * - ``freq``
      - absolute NCO frequency of the line: at ``CANDIDATE`` and
        ``SIDE_CANDIDATE`` ``F + (c - 512) bin_freq 2^16`` for the candidate, at
-       ``VERIFIED``
-       ``F + d bin_freq 2^10`` with ``d`` the final move in 1/64 bin (see
-       Sweep). ``F`` is ``nco_status_i.freq`` on the clock on which the
+       ``VERIFIED`` ``F + d bin_freq 2^10`` with ``d`` the final move in 1/64
+       bin (see Sweep). ``F`` is ``nco_status_i.freq`` on the clock on which the
        corresponding write is on ``nco_cmd_o``, which is the frequency before
        the write because the NCO applies a write after that clock
    * - ``frac_bin``
@@ -575,22 +577,24 @@ Budgets
    * - Transform
      - 10,287
    * - Accumulation pass
-     - 2,056 (two per bin plus 8 of latency)
+     - 2,057 (two per bin plus 9 of latency)
    * - Peak search after the last bin
      - 5
    * - Decision (noise, three logs, metric)
      - 9
    * - Fractional bin (weighted sum, scaling, divider)
      - about 55
+   * - Planning the next sweep or sideband step
+     - 4, plus 4 for every sideband step skipped outside the span
    * - Offset product for an NCO write
      - 31
    * - Handover wait before ``VERIFIED``
      - 64
 
 With sets fed on every clock, a sweep step with N = 1 and a settle of 16
-costs about 13,450 clocks. At a
-1 MSPS loop rate the capture alone takes 614,400 clocks, so the engine is idle
-98% of the time and one FFT buffer is enough.
+costs about 13,450 clocks. At a 1 MSPS loop rate the capture alone takes
+614,400 clocks, so the engine is idle 98% of the time and one FFT buffer is
+enough.
 
 Divider
 -------

@@ -41,6 +41,7 @@ module mbt_acq
   localparam int unsigned CAPTURE_W = BIN_W + 1;
   localparam int unsigned HANDOVER_CLOCKS = 64;
   localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned SUM_CHUNK_W = 16;
   localparam int unsigned DC_BIN = FFT_POINTS / 2;
 
   typedef enum logic [3:0] {
@@ -257,15 +258,17 @@ module mbt_acq
   logic                       interp_done;
   logic signed [METRIC_W-1:0] metric;
   logic signed [  FRAC_W-1:0] frac;
-  logic signed [        11:0] noise_bins;
+  logic signed [        11:0] noise_bins_q;
 
-  assign noise_bins = $signed(
-      {2'b00, cfg_i.inband_hi}
-  ) - $signed(
-      {2'b00, cfg_i.inband_lo}
-  ) - $signed(
-      {9'b0, cfg_i.window_half, 1'b0}
-  );
+  // Configuration is static while busy, so the bin count is registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_bins_q <= '0;
+    end else begin
+      noise_bins_q <= $signed({2'b00, cfg_i.inband_hi}) - $signed({2'b00, cfg_i.inband_lo}) -
+          $signed({9'b0, cfg_i.window_half, 1'b0});
+    end
+  end
 
   mbt_freq_interp u_interp (
       .clk_i         (clk_i),
@@ -273,7 +276,7 @@ module mbt_acq
       .abort_i       (abort),
       .start_i       (interp_start),
       .want_frac_i   (verifying_q),
-      .noise_bins_i  (noise_bins),
+      .noise_bins_i  (noise_bins_q),
       .window_power_i(window_power),
       .inband_power_i(inband_power),
       .neighbours_i  (neighbours),
@@ -286,19 +289,34 @@ module mbt_acq
   // ---------------------------------------------------------------------------
   // Decision terms
   // ---------------------------------------------------------------------------
-  logic signed [  BIN_W:0] peak_offset;
-  logic        [BIN_W-1:0] peak_distance;
-  logic                    candidate_pass;
-  logic                    verify_pass;
-  logic        [     15:0] metric_clamped;
+  logic signed [     BIN_W:0] peak_offset;
+  logic        [   BIN_W-1:0] peak_distance;
+  logic                       candidate_pass_q;
+  logic                       verify_pass_q;
+  logic                       better_q;
+  logic        [        15:0] metric_clamped;
+  logic signed [METRIC_W-1:0] best_metric_q;
 
   assign peak_offset = $signed({1'b0, peak_bin}) - $signed((BIN_W + 1)'(DC_BIN));
   assign peak_distance = peak_offset[BIN_W] ? BIN_W'(-peak_offset) : BIN_W'(peak_offset);
-  assign candidate_pass = peak_found && (metric >= $signed({2'b00, cfg_i.cand_thresh}));
-  assign verify_pass = peak_found && (metric >= $signed(
-      {2'b00, cfg_i.verify_thresh}
-  )) && (peak_distance <= {2'b00, cfg_i.verify_window});
   assign metric_clamped = metric[METRIC_W-1] ? '0 : (|metric[METRIC_W-2:16]) ? '1 : metric[15:0];
+
+  // The threshold tests are registered on every clock. The metric and the
+  // peak are stable from the clock before interp_done, so ST_JUDGE sees them
+  // settled.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_pass_q <= 1'b0;
+      verify_pass_q    <= 1'b0;
+      better_q         <= 1'b0;
+    end else begin
+      candidate_pass_q <= peak_found && (metric >= $signed({2'b00, cfg_i.cand_thresh}));
+      verify_pass_q <= peak_found && (metric >= $signed(
+          {2'b00, cfg_i.verify_thresh}
+      )) && (peak_distance <= {2'b00, cfg_i.verify_window});
+      better_q <= metric > best_metric_q;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Step order: 0, +1, -1, +2, -2 ... +S, -S
@@ -313,7 +331,6 @@ module mbt_acq
   logic        [         7:0] next_index;
   logic                       next_negative;
   logic        [OFFSET_W-1:0] next_magnitude;
-  logic signed [OFFSET_W-1:0] next_offset;
 
   assign span      = narrow_q ? cfg_i.narrow_steps : cfg_i.span_steps;
   assign last_step = (step_index_q == span) && (step_negative_q || (span == '0));
@@ -332,7 +349,6 @@ module mbt_acq
         next_magnitude = step_magnitude_q;
       end
     end
-    next_offset = next_negative ? -$signed(next_magnitude) : $signed(next_magnitude);
   end
 
   // ---------------------------------------------------------------------------
@@ -341,55 +357,113 @@ module mbt_acq
   logic        [         7:0] side_k_q;
   logic                       side_negative_q;
   logic        [OFFSET_W-1:0] side_magnitude_q;
-  logic signed [METRIC_W-1:0] best_metric_q;
   logic signed [OFFSET_W-1:0] best_line_q;
   logic        [   BIN_W-1:0] best_bin_q;
   logic        [        15:0] best_log2_q;
   logic signed [  FRAC_W-1:0] best_frac_q;
   logic        [         8:0] side_next_k;
   logic        [OFFSET_W-1:0] side_next_magnitude;
-  logic                       side_done;
   logic signed [ INDEX_W-1:0] origin_index;
-  logic signed [ INDEX_W-1:0] side_index;
-  logic        [ INDEX_W-1:0] side_distance;
-  logic                       side_in_span;
-  logic signed [OFFSET_W-1:0] origin_offset;
-  logic signed [OFFSET_W-1:0] side_offset;
 
   always_comb begin
     side_next_k = side_negative_q ? 9'(side_k_q) + 9'd1 : 9'(side_k_q);
     side_next_magnitude = side_negative_q ? side_magnitude_q + OFFSET_W'(cfg_i.step_bins) :
         side_magnitude_q;
-    side_done = side_next_k > 9'(cfg_i.sideband_steps);
     origin_index = step_negative_q ? -$signed(INDEX_W'(step_index_q)) :
         $signed(INDEX_W'(step_index_q));
-    side_index = side_negative_q ? origin_index + $signed(INDEX_W'(side_next_k)) :
-        origin_index - $signed(INDEX_W'(side_next_k));
-    side_distance = side_index[INDEX_W-1] ? INDEX_W'(-side_index) : INDEX_W'(side_index);
-    side_in_span = side_distance <= INDEX_W'(span);
-    origin_offset = step_negative_q ? -$signed(step_magnitude_q) : $signed(step_magnitude_q);
-    side_offset = side_negative_q ? origin_offset + $signed(side_next_magnitude) :
-        origin_offset - $signed(side_next_magnitude);
   end
 
-  logic signed [OFFSET_W:0] move_to_side;
-  logic signed [OFFSET_W:0] move_to_best;
-  logic signed [OFFSET_W:0] move_to_next;
-  assign move_to_side = $signed(
-      (OFFSET_W + 1)'(side_offset)
-  ) - $signed(
-      (OFFSET_W + 1)'(nco_offset_q)
-  );
-  assign move_to_best = $signed(
-      (OFFSET_W + 1)'(best_line_q)
-  ) - $signed(
-      (OFFSET_W + 1)'(nco_offset_q)
-  );
-  assign move_to_next = $signed(
-      (OFFSET_W + 1)'(next_offset)
-  ) - $signed(
-      (OFFSET_W + 1)'(nco_offset_q)
-  );
+  // ---------------------------------------------------------------------------
+  // Next-move plan, three register stages
+  // ---------------------------------------------------------------------------
+  // The plan runs freely from the step, sideband, best-line and offset
+  // registers. ST_ADVANCE and ST_SIDEBAND wait PLAN_DEPTH clocks after the last
+  // change of any of them before they use it, which keeps the span compare, the
+  // step add, the negate and the move subtract in separate clocks.
+  localparam int unsigned PLAN_DEPTH = 3;
+
+  logic                       plan_last_q;
+  logic        [         7:0] plan_index_q;
+  logic                       plan_negative_q;
+  logic        [OFFSET_W-1:0] plan_magnitude_q;
+  logic        [         7:0] plan_side_k_q;
+  logic        [OFFSET_W-1:0] plan_side_magnitude_q;
+  logic                       plan_side_done_q;
+  logic signed [ INDEX_W-1:0] plan_side_index_q;
+  logic signed [OFFSET_W-1:0] plan_origin_q;
+  logic                       plan_side_up_q;
+  logic signed [OFFSET_W-1:0] plan_offset_q;
+  logic signed [OFFSET_W-1:0] plan_side_offset_q;
+  logic                       plan_in_span_q;
+  logic signed [  OFFSET_W:0] move_next_q;
+  logic signed [  OFFSET_W:0] move_side_q;
+  logic signed [  OFFSET_W:0] move_best_q;
+  logic        [         1:0] plan_wait_q;
+  logic                       plan_ready;
+  logic        [ INDEX_W-1:0] plan_side_distance;
+
+  assign plan_side_distance = plan_side_index_q[INDEX_W-1] ? INDEX_W'(-plan_side_index_q) :
+      INDEX_W'(plan_side_index_q);
+  assign plan_ready = (plan_wait_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_last_q           <= 1'b0;
+      plan_index_q          <= '0;
+      plan_negative_q       <= 1'b0;
+      plan_magnitude_q      <= '0;
+      plan_side_k_q         <= '0;
+      plan_side_magnitude_q <= '0;
+      plan_side_done_q      <= 1'b0;
+      plan_side_index_q     <= '0;
+      plan_origin_q         <= '0;
+      plan_side_up_q        <= 1'b0;
+      plan_offset_q         <= '0;
+      plan_side_offset_q    <= '0;
+      plan_in_span_q        <= 1'b0;
+      move_next_q           <= '0;
+      move_side_q           <= '0;
+      move_best_q           <= '0;
+    end else begin
+      // Compare and step add
+      plan_last_q <= last_step;
+      plan_index_q <= next_index;
+      plan_negative_q <= next_negative;
+      plan_magnitude_q <= next_magnitude;
+      plan_side_k_q <= side_next_k[7:0];
+      plan_side_magnitude_q <= side_next_magnitude;
+      plan_side_done_q <= side_next_k > 9'(cfg_i.sideband_steps);
+      plan_side_index_q <= side_negative_q ? origin_index + $signed(
+          INDEX_W'(side_next_k)
+      ) : origin_index - $signed(
+          INDEX_W'(side_next_k)
+      );
+      plan_origin_q <= step_negative_q ? -$signed(step_magnitude_q) : $signed(step_magnitude_q);
+      plan_side_up_q <= side_negative_q;
+
+      // Signed offsets
+      plan_offset_q <= plan_negative_q ? -$signed(plan_magnitude_q) : $signed(plan_magnitude_q);
+      plan_side_offset_q <= plan_side_up_q ? plan_origin_q + $signed(
+          plan_side_magnitude_q
+      ) : plan_origin_q - $signed(
+          plan_side_magnitude_q
+      );
+      plan_in_span_q <= plan_side_distance <= INDEX_W'(span);
+
+      // Moves from the present NCO offset
+      move_next_q <= $signed(
+          (OFFSET_W + 1)'(plan_offset_q)
+      ) - $signed(
+          (OFFSET_W + 1)'(nco_offset_q)
+      );
+      move_side_q <= $signed(
+          (OFFSET_W + 1)'(plan_side_offset_q)
+      ) - $signed(
+          (OFFSET_W + 1)'(nco_offset_q)
+      );
+      move_best_q <= $signed((OFFSET_W + 1)'(best_line_q)) - $signed((OFFSET_W + 1)'(nco_offset_q));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Offset product q x bin_freq, serial carry-save then a chunked add
@@ -428,42 +502,49 @@ module mbt_acq
   // ---------------------------------------------------------------------------
   // Status frequency F + offset, chunked in parallel with the capture
   // ---------------------------------------------------------------------------
-  logic [FREQ_W-1:0] freq_a_q;
-  logic [FREQ_W-1:0] freq_b_q;
-  logic [FREQ_W-1:0] freq_sum_q;
-  logic [       1:0] freq_phase_q;
-  logic              freq_busy_q;
-  logic              freq_carry_q;
-  logic [ CHUNK_W:0] freq_chunk;
+  logic [   FREQ_W-1:0] freq_a_q;
+  logic [   FREQ_W-1:0] freq_b_q;
+  logic [   FREQ_W-1:0] freq_sum_q;
+  logic [          1:0] freq_phase_q;
+  logic                 freq_busy_q;
+  logic                 freq_carry_q;
+  logic [SUM_CHUNK_W:0] freq_chunk;
 
-  always_comb begin
-    case (freq_phase_q)
-      2'd0: freq_chunk = {1'b0, freq_a_q[CHUNK_W-1:0]} + {1'b0, freq_b_q[CHUNK_W-1:0]};
-      2'd1:
-      freq_chunk = {1'b0, freq_a_q[2*CHUNK_W-1:CHUNK_W]} + {1'b0, freq_b_q[2*CHUNK_W-1:CHUNK_W]}
-                   + (CHUNK_W + 1)'(freq_carry_q);
-      default:
-      freq_chunk = (CHUNK_W + 1)'(freq_a_q[FREQ_W-1:2*CHUNK_W]) + (CHUNK_W + 1)'(freq_b_q[FREQ_W-1:2*CHUNK_W])
-                   + (CHUNK_W + 1)'(freq_carry_q);
-    endcase
-  end
+  // Operands shift down a chunk per clock and the sum shifts in from the top,
+  // so the adder always works on the low 16 bits
+  assign freq_chunk = {1'b0, freq_a_q[SUM_CHUNK_W-1:0]} + {1'b0, freq_b_q[SUM_CHUNK_W-1:0]}
+      + (SUM_CHUNK_W + 1)'(freq_carry_q);
 
   // ---------------------------------------------------------------------------
   // Exclusion list
   // ---------------------------------------------------------------------------
+  // The slot is registered, since the list never changes on the clock
+  // before ST_JUDGE inserts into it.
   logic [1:0] excl_slot;
+  logic [1:0] excl_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excl_slot_q <= '0;
+    end else begin
+      excl_slot_q <= excl_slot;
+    end
+  end
+
+  // Free entries rank lowest, then entries by count. The pairwise tournament
+  // keeps the lower index on a tie.
+  logic [8:0] excl_rank[EXCL_ENTRIES];
+  logic [1:0] excl_pair_low;
+  logic [1:0] excl_pair_high;
+
   always_comb begin
-    excl_slot = '0;
-    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
-      if (excl_q[e].count <= excl_q[excl_slot].count) begin
-        excl_slot = 2'(e);
-      end
+    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+      excl_rank[e] = excl_q[e].valid ? {1'b1, excl_q[e].count} : '0;
     end
-    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
-      if (!excl_q[e].valid) begin
-        excl_slot = 2'(e);
-      end
-    end
+    excl_pair_low = (excl_rank[1] < excl_rank[0]) ? 2'd1 : 2'd0;
+    excl_pair_high = (excl_rank[3] < excl_rank[2]) ? 2'd3 : 2'd2;
+    excl_slot      = (excl_rank[excl_pair_high] < excl_rank[excl_pair_low]) ? excl_pair_high :
+        excl_pair_low;
   end
 
   // ---------------------------------------------------------------------------
@@ -520,6 +601,7 @@ module mbt_acq
       pending_log2_q      <= '0;
       pending_frac_q      <= '0;
       side_phase_q        <= 1'b0;
+      plan_wait_q         <= '0;
       side_k_q            <= '0;
       side_negative_q     <= 1'b0;
       side_magnitude_q    <= '0;
@@ -553,17 +635,16 @@ module mbt_acq
         freq_b_q     <= nco_cmd_q.freq;
         freq_busy_q  <= 1'b1;
         freq_phase_q <= '0;
+        freq_carry_q <= 1'b0;
       end else if (freq_busy_q) begin
         freq_phase_q <= freq_phase_q + 1'b1;
-        freq_carry_q <= freq_chunk[CHUNK_W];
-        case (freq_phase_q)
-          2'd0: freq_sum_q[CHUNK_W-1:0] <= freq_chunk[CHUNK_W-1:0];
-          2'd1: freq_sum_q[2*CHUNK_W-1:CHUNK_W] <= freq_chunk[CHUNK_W-1:0];
-          default: begin
-            freq_sum_q[FREQ_W-1:2*CHUNK_W] <= freq_chunk[FREQ_W-2*CHUNK_W-1:0];
-            freq_busy_q                    <= 1'b0;
-          end
-        endcase
+        freq_carry_q <= freq_chunk[SUM_CHUNK_W];
+        freq_a_q     <= freq_a_q >> SUM_CHUNK_W;
+        freq_b_q     <= freq_b_q >> SUM_CHUNK_W;
+        freq_sum_q   <= {freq_chunk[SUM_CHUNK_W-1:0], freq_sum_q[FREQ_W-1:SUM_CHUNK_W]};
+        if (freq_phase_q == 2'd3) begin
+          freq_busy_q <= 1'b0;
+        end
       end
       if (!freq_busy_q && !nco_write && pending_candidate_q && !abort) begin
         pending_candidate_q  <= 1'b0;
@@ -707,13 +788,14 @@ module mbt_acq
           end
 
           ST_JUDGE: begin
+            plan_wait_q   <= 2'(PLAN_DEPTH);
             mcand_q       <= FREQ_W'(cfg_i.bin_freq);
             psum_q        <= '0;
             pcarry_q      <= '0;
             mult_iter_q   <= '0;
             final_phase_q <= '0;
             if (!verifying_q) begin
-              if (candidate_pass) begin
+              if (candidate_pass_q) begin
                 candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
                 nco_offset_q       <= nco_offset_q + OFFSET_W'(peak_offset);
                 pending_bin_q      <= peak_bin;
@@ -724,7 +806,7 @@ module mbt_acq
               end else begin
                 state_q <= side_phase_q ? ST_SIDEBAND : ST_ADVANCE;
               end
-            end else if (verify_pass && cfg_i.sideband_steps != '0) begin
+            end else if (verify_pass_q && cfg_i.sideband_steps != '0) begin
               // Hold the line and search around the step that found it
               verifying_q          <= 1'b0;
               status_q.event_kind  <= ACQ_EV_LINE_HELD;
@@ -732,7 +814,7 @@ module mbt_acq
               status_q.peak_bin    <= peak_bin;
               status_q.peak_log2   <= metric_clamped;
               status_q.line_offset <= nco_offset_q + OFFSET_W'(peak_offset);
-              if (!side_phase_q || metric > best_metric_q) begin
+              if (!side_phase_q || better_q) begin
                 best_metric_q <= metric;
                 best_line_q   <= nco_offset_q + OFFSET_W'(peak_offset);
                 best_bin_q    <= peak_bin;
@@ -746,7 +828,7 @@ module mbt_acq
                 side_magnitude_q <= '0;
               end
               state_q <= ST_SIDEBAND;
-            end else if (verify_pass) begin
+            end else if (verify_pass_q) begin
               candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
               pending_bin_q      <= peak_bin;
               pending_log2_q     <= metric_clamped;
@@ -762,7 +844,7 @@ module mbt_acq
               status_q.peak_log2  <= metric_clamped;
               status_q.frac_bin   <= '0;
               if (cfg_i.excl_sweeps != '0) begin
-                excl_q[excl_slot] <= '{
+                excl_q[excl_slot_q] <= '{
                     valid: 1'b1,
                     offset: candidate_offset_q,
                     count: cfg_i.excl_sweeps
@@ -772,23 +854,26 @@ module mbt_acq
             end
           end
 
-          // One step per clock until a step inside the span, then the hand-over
+          // Next sideband step inside the span, or the hand-over
           ST_SIDEBAND: begin
-            if (side_done) begin
+            if (!plan_ready) begin
+              plan_wait_q <= plan_wait_q - 1'b1;
+            end else if (plan_side_done_q) begin
               candidate_offset_q <= best_line_q;
               pending_bin_q      <= best_bin_q;
               pending_log2_q     <= best_log2_q;
               pending_frac_q     <= best_frac_q;
-              mult_q             <= sixty_fourths(move_to_best, best_frac_q);
+              mult_q             <= sixty_fourths(move_best_q, best_frac_q);
               move_kind_q        <= MOVE_FINAL;
               state_q            <= ST_PRODUCT;
             end else begin
-              side_k_q         <= side_next_k[7:0];
+              side_k_q         <= plan_side_k_q;
               side_negative_q  <= !side_negative_q;
-              side_magnitude_q <= side_next_magnitude;
-              if (side_in_span) begin
-                nco_offset_q <= side_offset;
-                mult_q       <= MULT_W'(move_to_side) <<< 6;
+              side_magnitude_q <= plan_side_magnitude_q;
+              plan_wait_q      <= 2'(PLAN_DEPTH);
+              if (plan_in_span_q) begin
+                nco_offset_q <= plan_side_offset_q;
+                mult_q       <= MULT_W'(move_side_q) <<< 6;
                 move_kind_q  <= MOVE_STEP;
                 state_q      <= ST_PRODUCT;
               end
@@ -796,25 +881,29 @@ module mbt_acq
           end
 
           ST_ADVANCE: begin
-            if (last_step) begin
-              status_q.event_kind  <= ACQ_EV_SWEEP_END;
-              status_q.sweep_count <= status_q.sweep_count + 1'b1;
-              for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-                if (excl_q[e].valid) begin
-                  excl_q[e].count <= excl_q[e].count - 1'b1;
-                  if (excl_q[e].count <= 8'd1) begin
-                    excl_q[e].valid <= 1'b0;
+            if (!plan_ready) begin
+              plan_wait_q <= plan_wait_q - 1'b1;
+            end else begin
+              if (plan_last_q) begin
+                status_q.event_kind  <= ACQ_EV_SWEEP_END;
+                status_q.sweep_count <= status_q.sweep_count + 1'b1;
+                for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+                  if (excl_q[e].valid) begin
+                    excl_q[e].count <= excl_q[e].count - 1'b1;
+                    if (excl_q[e].count <= 8'd1) begin
+                      excl_q[e].valid <= 1'b0;
+                    end
                   end
                 end
               end
+              step_index_q     <= plan_index_q;
+              step_negative_q  <= plan_negative_q;
+              step_magnitude_q <= plan_magnitude_q;
+              nco_offset_q     <= plan_offset_q;
+              mult_q           <= MULT_W'(move_next_q) <<< 6;
+              move_kind_q      <= MOVE_STEP;
+              state_q          <= ST_PRODUCT;
             end
-            step_index_q     <= next_index;
-            step_negative_q  <= next_negative;
-            step_magnitude_q <= next_magnitude;
-            nco_offset_q     <= next_offset;
-            mult_q           <= MULT_W'(move_to_next) <<< 6;
-            move_kind_q      <= MOVE_STEP;
-            state_q          <= ST_PRODUCT;
           end
 
           ST_HANDOVER: begin
@@ -840,22 +929,25 @@ module mbt_acq
     end
   end
 
-  // Exclusion ranges in bins of the current spectrum
+  // Exclusion ranges in bins of the current spectrum. The list and the NCO
+  // offset change at least a capture before the peak search reads the ranges,
+  // so two register stages cost nothing.
+  logic signed [EXCL_W-1:0] excl_centre_q[SEARCH_EXCL];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      excl_lo_q <= '{default: '0};
-      excl_hi_q <= '{default: '0};
+      excl_centre_q <= '{default: '0};
+      excl_lo_q     <= '{default: '0};
+      excl_hi_q     <= '{default: '0};
     end else begin
       for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-        excl_lo_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(cfg_i.excl_bins) - EXCL_W'(nco_offset_q)
-                        + EXCL_W'(DC_BIN);
-        excl_hi_q[e] <= EXCL_W'(excl_q[e].offset) + EXCL_W'(cfg_i.excl_bins) - EXCL_W'(nco_offset_q)
-                        + EXCL_W'(DC_BIN);
+        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
       end
-      excl_lo_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) - EXCL_W'(cfg_i.excl_bins)
-                                 - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
-      excl_hi_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) + EXCL_W'(cfg_i.excl_bins)
-                                 - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
+      excl_centre_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
+      for (int unsigned e = 0; e < SEARCH_EXCL; e++) begin
+        excl_lo_q[e] <= excl_centre_q[e] - EXCL_W'(cfg_i.excl_bins);
+        excl_hi_q[e] <= excl_centre_q[e] + EXCL_W'(cfg_i.excl_bins);
+      end
     end
   end
 
@@ -893,18 +985,25 @@ module mbt_acq
                 verifying_q && $past(verifying_q) && $past(excl_valid[e]) |-> excl_valid[e], clk_i,
                 rst_ni)
   end
-  `MBT_ASSERT(excl_one_insert_a,
-              status_q.event_kind == ACQ_EV_REJECTED && cfg_i.excl_sweeps != '0 |-> excl_q[$past
-              (excl_slot)].valid, clk_i, rst_ni)
+  `MBT_ASSERT(
+      excl_one_insert_a,
+      (status_q.event_kind == ACQ_EV_REJECTED || status_q.event_kind == ACQ_EV_SIDE_REJECTED) && cfg_i.excl_sweeps != '0 |-> excl_q[$past
+      (excl_slot_q)].valid, clk_i, rst_ni)
+  `MBT_ASSERT(excl_slot_settled_a, state_q == ST_JUDGE |-> excl_slot_q == excl_slot, clk_i, rst_ni)
+  `MBT_ASSERT(
+      plan_settled_a,
+      (state_q == ST_ADVANCE || state_q == ST_SIDEBAND) && plan_ready |-> nco_offset_q == $past
+      (nco_offset_q, PLAN_DEPTH) && step_magnitude_q == $past(step_magnitude_q, PLAN_DEPTH)
+      && side_magnitude_q == $past(side_magnitude_q, PLAN_DEPTH) && side_negative_q == $past
+      (side_negative_q, PLAN_DEPTH) && best_line_q == $past(best_line_q, PLAN_DEPTH), clk_i, rst_ni)
   `MBT_ASSERT(side_phase_busy_a, side_phase_q |-> status_q.busy && status_q.verifying, clk_i,
               rst_ni)
   `MBT_ASSERT(held_only_with_sideband_a,
               status_q.event_kind == ACQ_EV_LINE_HELD |-> cfg_i.sideband_steps != '0, clk_i, rst_ni)
   `MBT_ASSERT(side_step_bounded_a, side_phase_q |-> side_k_q <= cfg_i.sideband_steps, clk_i, rst_ni)
-  `MBT_COVER(
-      best_line_replaced_c,
-      side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass && metric > best_metric_q,
-      clk_i, rst_ni)
+  `MBT_COVER(best_line_replaced_c,
+             side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass_q && better_q,
+             clk_i, rst_ni)
   `MBT_ASSERT(product_in_state_a, product_done |-> state_q == ST_PRODUCT, clk_i, rst_ni)
   `MBT_COVER(capture_saturated_c, sat_re || sat_im, clk_i, rst_ni)
   `MBT_COVER(write_after_load_c, load_seen_q && nco_cmd_q.valid, clk_i, rst_ni)

@@ -35,7 +35,7 @@ module mbt_fft #(
   localparam int unsigned BF1_W = DATA_W + 1;
   localparam int unsigned BF2_W = DATA_W + 2;
   localparam int unsigned TW_W = 18;
-  localparam int unsigned TW_SPLIT = 9;
+  localparam int unsigned TW_CHUNK = 6;
   localparam int unsigned PROD_W = 40;
   localparam int unsigned LOW_W = 20;
   localparam int unsigned HIGH_W = PROD_W - LOW_W;
@@ -69,6 +69,12 @@ module mbt_fft #(
     logic [7:0] group;
   } tag_t;
 
+  typedef struct packed {
+    logic [1:0] quadrant;
+    logic [8:0] near_address;
+    logic [8:0] far_address;
+  } twiddle_index_t;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -94,34 +100,46 @@ module mbt_fft #(
     endcase
   endfunction
 
-  function automatic twiddle_t twiddle_lookup(input logic [9:0] exponent);
-    logic [7:0] r;
+  // Table addresses of exponent e = 256 q + r, formed a clock ahead of the read
+  function automatic twiddle_index_t twiddle_index(input logic [9:0] exponent);
+    twiddle_index = '{
+        quadrant: exponent[9:8],
+        near_address: {1'b0, exponent[7:0]},
+        far_address: 9'd256 - {1'b0, exponent[7:0]}
+    };
+  endfunction
+
+  function automatic twiddle_t twiddle_lookup(input twiddle_index_t index);
     logic [16:0] near;
     logic [16:0] far;
     logic signed [TW_W-1:0] cos_value;
     logic signed [TW_W-1:0] sin_value;
-    r    = exponent[7:0];
-    near = mbt_acq_tables::TWIDDLE_COS[{1'b0, r}];
-    far  = mbt_acq_tables::TWIDDLE_COS[9'd256-{1'b0, r}];
-    case (exponent[9:8])
+    logic signed [TW_W-1:0] neg_sin_value;
+    near = mbt_acq_tables::TWIDDLE_COS[index.near_address];
+    far  = mbt_acq_tables::TWIDDLE_COS[index.far_address];
+    case (index.quadrant)
       2'd0: begin
-        cos_value = TW_W'(near);
-        sin_value = TW_W'(far);
+        cos_value     = TW_W'(near);
+        sin_value     = TW_W'(far);
+        neg_sin_value = -TW_W'(far);
       end
       2'd1: begin
-        cos_value = -TW_W'(far);
-        sin_value = TW_W'(near);
+        cos_value     = -TW_W'(far);
+        sin_value     = TW_W'(near);
+        neg_sin_value = -TW_W'(near);
       end
       2'd2: begin
-        cos_value = -TW_W'(near);
-        sin_value = -TW_W'(far);
+        cos_value     = -TW_W'(near);
+        sin_value     = -TW_W'(far);
+        neg_sin_value = TW_W'(far);
       end
       default: begin
-        cos_value = TW_W'(far);
-        sin_value = -TW_W'(near);
+        cos_value     = TW_W'(far);
+        sin_value     = -TW_W'(near);
+        neg_sin_value = TW_W'(near);
       end
     endcase
-    twiddle_lookup = '{cos_value: cos_value, sin_value: sin_value, neg_sin_value: -sin_value};
+    twiddle_lookup = '{cos_value: cos_value, sin_value: sin_value, neg_sin_value: neg_sin_value};
   endfunction
 
   function automatic logic [1:0] shift_from_mask(input logic [DATA_W-1:14] mask);
@@ -287,20 +305,22 @@ module mbt_fft #(
   // ---------------------------------------------------------------------------
   // Butterfly
   // ---------------------------------------------------------------------------
-  tag_t                     read_tag_q;
-  logic signed [DATA_W-1:0] x_re_q        [4];
-  logic signed [DATA_W-1:0] x_im_q        [4];
-  logic                     bf1_go_q;
-  logic        [       7:0] bf1_group_q;
-  bf1_t                     a_q           [4];
-  logic                     bf2_go_q;
-  logic        [       7:0] bf2_group_q;
-  bf2_t                     y_q           [4];
-  logic        [       7:0] feed_base_q;
-  logic        [       7:0] feed_group_q;
-  logic                     feed_active_q;
-  logic        [       1:0] feed_point_q;
-  twiddle_t                 twiddle_q;
+  tag_t                        read_tag_q;
+  logic signed    [DATA_W-1:0] x_re_q        [4];
+  logic signed    [DATA_W-1:0] x_im_q        [4];
+  logic                        bf1_go_q;
+  logic           [       7:0] bf1_group_q;
+  bf1_t                        a_q           [4];
+  logic                        bf2_go_q;
+  logic           [       7:0] bf2_group_q;
+  bf2_t                        y_q           [4];
+  twiddle_index_t              feed_index_q  [4];
+  twiddle_index_t              next_index_q;
+  logic           [       7:0] feed_group_q;
+  logic                        feed_active_q;
+  logic           [       1:0] feed_point_q;
+  twiddle_t                    twiddle_q;
+  logic signed    [  TW_W-1:0] cos_copy_q;
 
   // Twiddle exponent for output point p: d(p) x base, d = (0, 2, 1, 3)
   function automatic logic [9:0] point_exponent(input logic [1:0] point, input logic [7:0] base);
@@ -326,11 +346,15 @@ module mbt_fft #(
       bf2_go_q      <= 1'b0;
       bf2_group_q   <= '0;
       y_q           <= '{default: '0};
-      feed_base_q   <= '0;
+      feed_index_q  <= '{default: '0};
+      next_index_q  <= '0;
       feed_group_q  <= '0;
       feed_active_q <= 1'b0;
       feed_point_q  <= '0;
       twiddle_q     <= '0;
+      // The copy resets to a different value so that synthesis does not
+      // merge it back into twiddle_q. The reset value is never used.
+      cos_copy_q    <= '1;
     end else begin
       // Read returns
       read_tag_q <= '{valid: run_read && !abort_i, point: slot[1:0], group: frame[7:0]};
@@ -365,11 +389,17 @@ module mbt_fft #(
         y_q[2].im    <= BF2_W'(a_q[2].im) - BF2_W'(a_q[3].re);
         y_q[3].re    <= BF2_W'(a_q[2].re) - BF2_W'(a_q[3].im);
         y_q[3].im    <= BF2_W'(a_q[2].im) + BF2_W'(a_q[3].re);
-        feed_base_q  <= bf2_base;
         feed_group_q <= bf2_group_q;
-        twiddle_q    <= twiddle_lookup('0);
+        twiddle_q    <= twiddle_lookup(twiddle_index('0));
+        cos_copy_q   <= twiddle_lookup(twiddle_index('0)).cos_value;
+        for (int unsigned p = 1; p < 4; p++) begin
+          feed_index_q[p] <= twiddle_index(point_exponent(2'(p), bf2_base));
+        end
+        next_index_q <= twiddle_index(point_exponent(2'd1, bf2_base));
       end else if (feed_active_q) begin
-        twiddle_q <= twiddle_lookup(point_exponent(feed_point_q + 1'b1, feed_base_q));
+        twiddle_q    <= twiddle_lookup(next_index_q);
+        cos_copy_q   <= twiddle_lookup(next_index_q).cos_value;
+        next_index_q <= feed_index_q[feed_point_q+2'd2];
       end
 
       // Four points into the multiplier, one per clock
@@ -390,63 +420,92 @@ module mbt_fft #(
   // ---------------------------------------------------------------------------
   // Complex multiplier
   // ---------------------------------------------------------------------------
-  // Partial products of the twiddle halves, then a carry-save sum and a
-  // two-chunk carry-propagate add, so no adder is wider than 20 bits.
-  localparam int unsigned PP_LOW_W = BF2_W + TW_SPLIT + 1;
-  localparam int unsigned PP_HIGH_W = BF2_W + TW_W - TW_SPLIT;
+  // Each real product is split into 3 x 3 pieces (7-bit data pieces by 6-bit
+  // twiddle chunks), so every piece is a short array with a short carry chain.
+  // The eighteen pieces of a component meet in a carry-save tree, and a
+  // two-chunk add finishes it, so no adder is wider than 20 bits.
+  localparam int unsigned DATA_PIECES = 3;
+  localparam int unsigned TW_PIECES = 3;
+  localparam int unsigned PIECES = DATA_PIECES * TW_PIECES;
+  localparam int unsigned DATA_PIECE_W = 7;
+  localparam int unsigned PP_W = DATA_PIECE_W + TW_CHUNK + 2;
+  localparam int unsigned TERMS = 2 * PIECES;
+  localparam int unsigned LEVELS = 6;
+  localparam int LEVEL_TERMS[LEVELS+1] = '{18, 12, 8, 6, 4, 3, 2};
 
+  // The imaginary products take the cosine from their own copy, which halves
+  // the fan-out of every cosine bit into the piece arrays.
   bf2_t feed_y;
   assign feed_y = y_q[feed_point_q];
 
-  function automatic logic signed [PP_LOW_W-1:0] mul_low(input logic signed [BF2_W-1:0] value,
-                                                         input logic [TW_SPLIT-1:0] weight);
-    mul_low = value * $signed({1'b0, weight});
+  // Piece d of the data times chunk k of the twiddle, signed in the top pieces
+  function automatic logic signed [PP_W-1:0] piece_product(
+      input logic signed [BF2_W-1:0] value, input logic signed [TW_W-1:0] weight,
+      input int unsigned d, input int unsigned k);
+    logic signed [DATA_PIECE_W:0] data_piece;
+    logic signed [    TW_CHUNK:0] weight_piece;
+    case (d)
+      0: data_piece = $signed({1'b0, value[DATA_PIECE_W-1:0]});
+      1: data_piece = $signed({1'b0, value[2*DATA_PIECE_W-1:DATA_PIECE_W]});
+      default: data_piece = (DATA_PIECE_W + 1)'($signed(value[BF2_W-1:2*DATA_PIECE_W]));
+    endcase
+    case (k)
+      0: weight_piece = $signed({1'b0, weight[TW_CHUNK-1:0]});
+      1: weight_piece = $signed({1'b0, weight[2*TW_CHUNK-1:TW_CHUNK]});
+      default: weight_piece = $signed({weight[TW_W-1], weight[TW_W-1:2*TW_CHUNK]});
+    endcase
+    piece_product = data_piece * weight_piece;
   endfunction
 
-  function automatic logic signed [PP_HIGH_W-1:0] mul_high(
-      input logic signed [BF2_W-1:0] value, input logic signed [TW_W-TW_SPLIT-1:0] weight);
-    mul_high = value * weight;
-  endfunction
-
-  function automatic logic [PROD_W-1:0] extend_low(input logic signed [PP_LOW_W-1:0] value);
-    extend_low = PROD_W'(value);
-  endfunction
-
-  function automatic logic [PROD_W-1:0] extend_high(input logic signed [PP_HIGH_W-1:0] value);
+  function automatic logic [PROD_W-1:0] extend_piece(input logic signed [PP_W-1:0] value,
+                                                     input int unsigned d, input int unsigned k);
     logic signed [PROD_W-1:0] wide;
-    wide        = PROD_W'(value);
-    extend_high = wide << TW_SPLIT;
+    wide         = PROD_W'(value);
+    extend_piece = wide << (d * DATA_PIECE_W + k * TW_CHUNK);
   endfunction
 
-  tag_t                        pp_tag_q;
-  logic signed [ PP_LOW_W-1:0] pp_low_q    [4];
-  logic signed [PP_HIGH_W-1:0] pp_high_q   [4];
-  tag_t                        csa_tag_q;
-  logic        [   PROD_W-1:0] csa_sum_q   [2];
-  logic        [   PROD_W-1:0] csa_carry_q [2];
-  tag_t                        low_tag_q;
-  logic        [    LOW_W-1:0] low_q       [2];
-  logic                        low_carry_q [2];
-  logic        [   HIGH_W-1:0] high_sum_q  [2];
-  logic        [   HIGH_W-1:0] high_carry_q[2];
-  tag_t                        full_tag_q;
-  logic        [   PROD_W-1:0] full_q      [2];
-  logic                        round_up_q  [2];
-  tag_t                        out_tag_q;
-  logic signed [   DATA_W-1:0] out_q       [2];
+  tag_t                       pp_tag_q;
+  logic signed [    PP_W-1:0] pp_q        [4] [  PIECES];
+  tag_t                       csa_tag_q;
+  logic        [  PROD_W-1:0] csa_sum_q   [2];
+  logic        [  PROD_W-1:0] csa_carry_q [2];
+  tag_t                       low_tag_q;
+  logic        [   LOW_W-1:0] low_q       [2];
+  logic                       low_carry_q [2];
+  logic        [  HIGH_W-1:0] high_sum_q  [2];
+  logic        [  HIGH_W-1:0] high_carry_q[2];
+  tag_t                       full_tag_q;
+  logic        [  PROD_W-1:0] full_q      [2];
+  logic                       round_up_q  [2];
+  tag_t                       out_tag_q;
+  logic signed [  DATA_W-1:0] out_q       [2];
 
-  logic        [ 2*PROD_W-1:0] csa_first   [2];
-  logic        [ 2*PROD_W-1:0] csa_second  [2];
-  logic        [      LOW_W:0] low_sum     [2];
-  logic                        round_up    [2];
-  logic signed [   DATA_W-1:0] rounded     [2];
+  logic        [  PROD_W-1:0] tree        [2] [LEVELS+1] [TERMS];
+  logic        [2*PROD_W-1:0] csa_out;
+  logic        [     LOW_W:0] low_sum     [2];
+  logic                       round_up    [2];
+  logic signed [  DATA_W-1:0] rounded     [2];
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      csa_first[c] =
-          csa(extend_low(pp_low_q[2*c]), extend_high(pp_high_q[2*c]), extend_low(pp_low_q[2*c+1]));
-      csa_second[c] = csa(csa_first[c][2*PROD_W-1:PROD_W], csa_first[c][PROD_W-1:0],
-                          extend_high(pp_high_q[2*c+1]));
+      tree[c] = '{default: '0};
+      for (int unsigned p = 0; p < 2; p++) begin
+        for (int unsigned d = 0; d < DATA_PIECES; d++) begin
+          for (int unsigned k = 0; k < TW_PIECES; k++) begin
+            tree[c][0][p*PIECES+d*TW_PIECES+k] = extend_piece(pp_q[2*c+p][d*TW_PIECES+k], d, k);
+          end
+        end
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int g = 0; g < LEVEL_TERMS[level] / 3; g++) begin
+          csa_out = csa(tree[c][level][3*g], tree[c][level][3*g+1], tree[c][level][3*g+2]);
+          tree[c][level+1][2*g] = csa_out[2*PROD_W-1:PROD_W];
+          tree[c][level+1][2*g+1] = csa_out[PROD_W-1:0];
+        end
+        for (int j = 3 * (LEVEL_TERMS[level] / 3); j < LEVEL_TERMS[level]; j++) begin
+          tree[c][level+1][2*(LEVEL_TERMS[level]/3)+j-3*(LEVEL_TERMS[level]/3)] = tree[c][level][j];
+        end
+      end
       low_sum[c] = {1'b0, csa_sum_q[c][LOW_W-1:0]} + {1'b0, csa_carry_q[c][LOW_W-1:0]};
     end
   end
@@ -473,8 +532,7 @@ module mbt_fft #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pp_tag_q     <= '0;
-      pp_low_q     <= '{default: '0};
-      pp_high_q    <= '{default: '0};
+      pp_q         <= '{default: '0};
       csa_tag_q    <= '0;
       csa_sum_q    <= '{default: '0};
       csa_carry_q  <= '{default: '0};
@@ -491,20 +549,20 @@ module mbt_fft #(
     end else begin
       // Partial products: re = yr C + yi S, im = yi C - yr S
       pp_tag_q <= '{valid: feed_active_q && !abort_i, point: feed_point_q, group: feed_group_q};
-      pp_low_q[0] <= mul_low(feed_y.re, twiddle_q.cos_value[TW_SPLIT-1:0]);
-      pp_high_q[0] <= mul_high(feed_y.re, twiddle_q.cos_value[TW_W-1:TW_SPLIT]);
-      pp_low_q[1] <= mul_low(feed_y.im, twiddle_q.sin_value[TW_SPLIT-1:0]);
-      pp_high_q[1] <= mul_high(feed_y.im, twiddle_q.sin_value[TW_W-1:TW_SPLIT]);
-      pp_low_q[2] <= mul_low(feed_y.im, twiddle_q.cos_value[TW_SPLIT-1:0]);
-      pp_high_q[2] <= mul_high(feed_y.im, twiddle_q.cos_value[TW_W-1:TW_SPLIT]);
-      pp_low_q[3] <= mul_low(feed_y.re, twiddle_q.neg_sin_value[TW_SPLIT-1:0]);
-      pp_high_q[3] <= mul_high(feed_y.re, twiddle_q.neg_sin_value[TW_W-1:TW_SPLIT]);
+      for (int unsigned d = 0; d < DATA_PIECES; d++) begin
+        for (int unsigned k = 0; k < TW_PIECES; k++) begin
+          pp_q[0][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q.cos_value, d, k);
+          pp_q[1][d*TW_PIECES+k] <= piece_product(feed_y.im, twiddle_q.sin_value, d, k);
+          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_y.im, cos_copy_q, d, k);
+          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q.neg_sin_value, d, k);
+        end
+      end
 
       // Carry-save sum
       csa_tag_q <= abort_i ? '0 : pp_tag_q;
       for (int unsigned c = 0; c < 2; c++) begin
-        csa_sum_q[c]   <= csa_second[c][2*PROD_W-1:PROD_W];
-        csa_carry_q[c] <= csa_second[c][PROD_W-1:0];
+        csa_sum_q[c]   <= tree[c][LEVELS][0];
+        csa_carry_q[c] <= tree[c][LEVELS][1];
       end
 
       // Low chunk

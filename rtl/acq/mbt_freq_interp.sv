@@ -118,10 +118,18 @@ module mbt_freq_interp #(
   logic          [ DIVISOR_W-1:0] remainder;
 
   // Weighted-mean terms: +S(c+1), -S(c-1), +2S(c+2), -2S(c-2), +3S(c+3), -3S(c-3)
+  // The term of the next step is registered one clock ahead of its add, so the
+  // select mux stays out of the adder path.
+  logic          [           2:0] term_select;
   logic          [     ACC_W-1:0] term_value;
   logic                           term_negative;
+  logic          [     ACC_W-1:0] term_q;
+  logic                           term_negative_q;
+  logic                           term_load;
+  assign term_select = (state_q == IP_SUM) ? step_q + 1'b1 : '0;
+  assign term_load   = (state_q != IP_SUM) || add_phase_q;
   always_comb begin
-    case (step_q)
+    case (term_select)
       3'd0: term_value = ACC_W'(neighbours_i[4]);
       3'd1: term_value = ACC_W'(neighbours_i[2]);
       3'd2: term_value = ACC_W'(neighbours_i[5]) << 1;
@@ -131,27 +139,60 @@ module mbt_freq_interp #(
       3'd6: term_value = ACC_W'(neighbours_i[0]);
       default: term_value = ACC_W'(neighbours_i[0]) << 1;
     endcase
-    term_negative = (step_q == 3'd1) || (step_q == 3'd3) || (step_q == 3'd6) || (step_q == 3'd7);
+    term_negative = (term_select == 3'd1) || (term_select == 3'd3) || (term_select == 3'd6)
+                    || (term_select == 3'd7);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q          <= '0;
+      term_negative_q <= 1'b0;
+    end else if (term_load) begin
+      term_q          <= term_value;
+      term_negative_q <= term_negative;
+    end
+  end
+
+  // Adder operand modes as flags that track IP_NOISE and IP_ABS, so no state
+  // decode sits in front of the adder
+  logic noise_mode_q;
+  logic abs_mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_mode_q <= 1'b0;
+      abs_mode_q   <= 1'b0;
+    end else if (abort_i) begin
+      noise_mode_q <= 1'b0;
+      abs_mode_q   <= 1'b0;
+    end else begin
+      if (state_q == IP_IDLE && start_i) begin
+        noise_mode_q <= 1'b1;
+      end else if (state_q == IP_NOISE && add_phase_q) begin
+        noise_mode_q <= 1'b0;
+      end
+      if (state_q == IP_SUM && add_phase_q && step_q == 3'(TERMS - 1)) begin
+        abs_mode_q <= 1'b1;
+      end else if (state_q == IP_ABS && (!acc_q[ACC_W-1] || add_phase_q)) begin
+        abs_mode_q <= 1'b0;
+      end
+    end
   end
 
   always_comb begin
     add_a        = acc_q;
-    add_b        = term_value;
-    add_subtract = term_negative;
+    add_b        = term_q;
+    add_subtract = term_negative_q;
     log_operand  = ACC_W'(window_power_i);
-    case (state_q)
-      IP_NOISE: begin
-        add_a        = ACC_W'(inband_power_i);
-        add_b        = ACC_W'(window_power_i);
-        add_subtract = 1'b1;
-      end
-      IP_ABS: begin
-        add_a        = '0;
-        add_b        = acc_q;
-        add_subtract = 1'b1;
-      end
-      default: ;
-    endcase
+    if (noise_mode_q) begin
+      add_a        = ACC_W'(inband_power_i);
+      add_b        = ACC_W'(window_power_i);
+      add_subtract = 1'b1;
+    end else if (abs_mode_q) begin
+      add_a        = '0;
+      add_b        = acc_q;
+      add_subtract = 1'b1;
+    end
     case (step_q)
       3'd0: log_operand = ACC_W'(window_power_i);
       3'd1: log_operand = acc_q;
@@ -337,6 +378,8 @@ module mbt_freq_interp #(
   assign metric_o = metric_q;
   assign frac_o   = frac_q;
 
+  `MBT_ASSERT(noise_mode_tracks_a, noise_mode_q == (state_q == IP_NOISE), clk_i, rst_ni)
+  `MBT_ASSERT(abs_mode_tracks_a, abs_mode_q == (state_q == IP_ABS), clk_i, rst_ni)
   `MBT_ASSERT(start_when_idle_a, start_i |-> state_q == IP_IDLE, clk_i, rst_ni)
   `MBT_ASSERT(remainder_below_divisor_a, divider_done |-> remainder < divisor_q, clk_i, rst_ni)
   `MBT_ASSERT(quotient_in_range_a, state_q == IP_ROUND |-> quotient < DIVIDEND_W'(1024), clk_i,

@@ -30,29 +30,37 @@ module mbt_spectrum_accum #(
   `include "mbt_assert.svh"
 
   localparam int unsigned BINS = 1024;
-  localparam int unsigned PASS_CLOCKS = 2 * BINS + 8;
+  localparam int unsigned PASS_CLOCKS = 2 * BINS + 9;
   localparam int unsigned COUNT_W = 12;
-  localparam int unsigned SPLIT = 9;
-  localparam int unsigned PP_LOW_W = DATA_W + SPLIT + 1;
-  localparam int unsigned PP_HIGH_W = DATA_W + DATA_W - SPLIT;
+  localparam int unsigned PIECE_W = 6;
+  localparam int unsigned PRODUCTS = 6;
+  localparam int unsigned PART_W = 2 * PIECE_W + 2;
+  localparam int unsigned TERMS = 2 * PRODUCTS;
+  localparam int unsigned LEVELS = 5;
+  localparam int LEVEL_TERMS[LEVELS+1] = '{12, 8, 6, 4, 3, 2};
+  // x = a 2^12 + b 2^6 + c, so x^2 = c^2 + 2bc 2^6 + b^2 2^12 + 2ac 2^12
+  // + 2ab 2^18 + a^2 2^24. Shift of each piece product, in that order.
+  localparam int PART_SHIFT[PRODUCTS] = '{0, 7, 12, 13, 19, 24};
   localparam int unsigned SUM_W = 38;
   localparam int unsigned LOW_W = 19;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam int unsigned ACC_LOW_W = 18;
   localparam int unsigned ACC_HIGH_W = POWER_W - ACC_LOW_W;
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 11;
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
-  // Stage k holds the bin read k clocks ago. Stage 1 takes the FFT data,
-  // stage 4 also reads the power RAM and stage 9 writes it back.
-  localparam int unsigned ST_PP = 1;
-  localparam int unsigned ST_CSA = 2;
-  localparam int unsigned ST_LOW = 3;
-  localparam int unsigned ST_POWER = 4;
-  localparam int unsigned ST_ALIGN = 5;
-  localparam int unsigned ST_ACC_LOW = 6;
-  localparam int unsigned ST_ACC_HIGH = 7;
-  localparam int unsigned ST_WRITE = 9;
+  // Stage k holds the bin read k clocks ago. Stage 1 registers the FFT data
+  // straight from the RAM, since the macro output is late, stage 5 also reads
+  // the power RAM and stage 10 writes it back.
+  localparam int unsigned ST_DATA = 1;
+  localparam int unsigned ST_PP = 2;
+  localparam int unsigned ST_CSA = 3;
+  localparam int unsigned ST_LOW = 4;
+  localparam int unsigned ST_POWER = 5;
+  localparam int unsigned ST_ALIGN = 6;
+  localparam int unsigned ST_ACC_LOW = 7;
+  localparam int unsigned ST_ACC_HIGH = 8;
+  localparam int unsigned ST_WRITE = 10;
 
   function automatic logic [2*SUM_W-1:0] csa(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
                                              input logic [SUM_W-1:0] c);
@@ -124,42 +132,72 @@ module mbt_spectrum_accum #(
   // ---------------------------------------------------------------------------
   // Power of the bin
   // ---------------------------------------------------------------------------
-  logic signed [ PP_LOW_W-1:0] pp_low_q     [2];
-  logic signed [PP_HIGH_W-1:0] pp_high_q    [2];
-  logic        [    SUM_W-1:0] csa_sum_q;
-  logic        [    SUM_W-1:0] csa_carry_q;
-  logic        [    LOW_W-1:0] low_q;
-  logic                        low_carry_q;
-  logic        [   HIGH_W-1:0] high_sum_q;
-  logic        [   HIGH_W-1:0] high_carry_q;
-  logic        [  POWER_W-1:0] power_q;
+  logic signed [ DATA_W-1:0] data_re_q;
+  logic signed [ DATA_W-1:0] data_im_q;
+  logic signed [ PART_W-1:0] part_q       [       2][PRODUCTS];
+  logic        [  SUM_W-1:0] csa_sum_q;
+  logic        [  SUM_W-1:0] csa_carry_q;
+  logic        [  LOW_W-1:0] low_q;
+  logic                      low_carry_q;
+  logic        [ HIGH_W-1:0] high_sum_q;
+  logic        [ HIGH_W-1:0] high_carry_q;
+  logic        [POWER_W-1:0] power_q;
 
-  logic        [  2*SUM_W-1:0] csa_first;
-  logic        [  2*SUM_W-1:0] csa_second;
-  logic        [      LOW_W:0] low_sum;
+  logic        [  SUM_W-1:0] tree         [LEVELS+1][   TERMS];
+  logic        [2*SUM_W-1:0] csa_out;
+  logic        [    LOW_W:0] low_sum;
 
-  function automatic logic [SUM_W-1:0] extend_low(input logic signed [PP_LOW_W-1:0] value);
-    extend_low = SUM_W'(value);
-  endfunction
-
-  function automatic logic [SUM_W-1:0] extend_high(input logic signed [PP_HIGH_W-1:0] value);
+  function automatic logic [SUM_W-1:0] extend_part(input logic signed [PART_W-1:0] value,
+                                                   input int shift);
     logic signed [SUM_W-1:0] wide;
     wide        = SUM_W'(value);
-    extend_high = wide << SPLIT;
+    extend_part = wide << shift;
   endfunction
 
-  assign csa_first = csa(
-      extend_low(pp_low_q[0]), extend_high(pp_high_q[0]), extend_low(pp_low_q[1])
-  );
-  assign csa_second = csa(
-      csa_first[2*SUM_W-1:SUM_W], csa_first[SUM_W-1:0], extend_high(pp_high_q[1])
-  );
+  function automatic logic signed [PART_W-1:0] piece_part(input logic signed [DATA_W-1:0] value,
+                                                          input int unsigned index);
+    logic signed [PIECE_W:0] a;
+    logic signed [PIECE_W:0] b;
+    logic signed [PIECE_W:0] c;
+    a = (PIECE_W + 1)'($signed(value[DATA_W-1:2*PIECE_W]));
+    b = $signed({1'b0, value[2*PIECE_W-1:PIECE_W]});
+    c = $signed({1'b0, value[PIECE_W-1:0]});
+    case (index)
+      0: piece_part = c * c;
+      1: piece_part = b * c;
+      2: piece_part = b * b;
+      3: piece_part = a * c;
+      4: piece_part = a * b;
+      default: piece_part = a * a;
+    endcase
+  endfunction
+
+  always_comb begin
+    tree = '{default: '0};
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned k = 0; k < PRODUCTS; k++) begin
+        tree[0][c*PRODUCTS+k] = extend_part(part_q[c][k], PART_SHIFT[k]);
+      end
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int g = 0; g < LEVEL_TERMS[level] / 3; g++) begin
+        csa_out = csa(tree[level][3*g], tree[level][3*g+1], tree[level][3*g+2]);
+        tree[level+1][2*g] = csa_out[2*SUM_W-1:SUM_W];
+        tree[level+1][2*g+1] = csa_out[SUM_W-1:0];
+      end
+      for (int j = 3 * (LEVEL_TERMS[level] / 3); j < LEVEL_TERMS[level]; j++) begin
+        tree[level+1][2*(LEVEL_TERMS[level]/3)+j-3*(LEVEL_TERMS[level]/3)] = tree[level][j];
+      end
+    end
+  end
+
   assign low_sum = {1'b0, csa_sum_q[LOW_W-1:0]} + {1'b0, csa_carry_q[LOW_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pp_low_q     <= '{default: '0};
-      pp_high_q    <= '{default: '0};
+      data_re_q    <= '0;
+      data_im_q    <= '0;
+      part_q       <= '{default: '0};
       csa_sum_q    <= '0;
       csa_carry_q  <= '0;
       low_q        <= '0;
@@ -168,15 +206,19 @@ module mbt_spectrum_accum #(
       high_carry_q <= '0;
       power_q      <= '0;
     end else begin
+      if (stage_q[ST_DATA-1]) begin
+        data_re_q <= fft_re_i;
+        data_im_q <= fft_im_i;
+      end
       if (stage_q[ST_PP-1]) begin
-        pp_low_q[0]  <= fft_re_i * $signed({1'b0, fft_re_i[SPLIT-1:0]});
-        pp_high_q[0] <= fft_re_i * $signed(fft_re_i[DATA_W-1:SPLIT]);
-        pp_low_q[1]  <= fft_im_i * $signed({1'b0, fft_im_i[SPLIT-1:0]});
-        pp_high_q[1] <= fft_im_i * $signed(fft_im_i[DATA_W-1:SPLIT]);
+        for (int unsigned k = 0; k < PRODUCTS; k++) begin
+          part_q[0][k] <= piece_part(data_re_q, k);
+          part_q[1][k] <= piece_part(data_im_q, k);
+        end
       end
       if (stage_q[ST_CSA-1]) begin
-        csa_sum_q   <= csa_second[2*SUM_W-1:SUM_W];
-        csa_carry_q <= csa_second[SUM_W-1:0];
+        csa_sum_q   <= tree[LEVELS][0];
+        csa_carry_q <= tree[LEVELS][1];
       end
       if (stage_q[ST_LOW-1]) begin
         low_q        <= low_sum[LOW_W-1:0];
@@ -252,7 +294,7 @@ module mbt_spectrum_accum #(
   end
 
   // ---------------------------------------------------------------------------
-  // Power RAM: reads on even clocks, writes on odd ones
+  // Power RAM: reads on odd clocks, writes on even ones
   // ---------------------------------------------------------------------------
   logic             power_ce;
   logic             power_we;
@@ -284,7 +326,7 @@ module mbt_spectrum_accum #(
 
   `MBT_ASSERT(start_when_idle_a, start_i |-> !busy_q, clk_i, rst_ni)
   `MBT_ASSERT(one_access_per_clock_a, !(power_we && stage_q[ST_POWER-1]), clk_i, rst_ni)
-  `MBT_ASSERT(write_on_odd_clock_a, power_we |-> count_q[0], clk_i, rst_ni)
+  `MBT_ASSERT(write_on_even_clock_a, power_we |-> !count_q[0], clk_i, rst_ni)
   `MBT_ASSERT(fft_read_in_order_a, read_fft |-> fft_read_bin_o == BIN_W'(count_q >> 1), clk_i,
               rst_ni)
   `MBT_ASSERT(stream_spacing_a, bin_valid_o |=> !bin_valid_o, clk_i, rst_ni)
