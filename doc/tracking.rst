@@ -438,10 +438,95 @@ Pull-out            1.8 wn (zeta + 1)                           9.2 Hz frequency
 
 The third-order 10 Hz loop (wn = 12.75 rad/s) follows a Doppler rate with no
 steady error, and its phase error under a constant jerk J (Hz/s^2) is about
-``2 pi J / wn^3`` rad, so 5 degrees at 29 Hz/s^2. The FLL convergence threshold
-must sit well inside the lock-in range, for example 1 Hz for the 10 Hz design.
-Within the coherent sum, the frequency discriminator is unambiguous for
-``|f_err| < 1 / (2 T_fll)``, which is 7.8 kHz with M = 64 at 1 MSPS.
+``2 pi J / wn^3`` rad, so 5 degrees at 29 Hz/s^2.
+
+FLL sum and convergence test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The convergence average A is built from differences of noisy angles, so a
+threshold only means something if the noise left in A is well below it. A
+threshold of 1 Hz with M = 64 at 1 MSPS and ``fll_avg_shift = 4`` never passes
+even at 50 dB-Hz, because A then carries about 40 times the threshold in noise.
+Let ``T_f = 2^fll_sum_log2 / f_loop`` and let C/N0 be the lowest value at which
+the FLL must converge. One FLL sum then has the phase noise
+
+``sigma_phi = 1 / (2 pi sqrt(2 (C/N0) T_f))`` turn.
+
+We choose the FLL settings in this order:
+
+1. Sum length. ``(C/N0) T_f`` must be at least 6 (8 dB per sum). Below that,
+   successive angles often differ by more than half a turn, each such wrap puts
+   a whole turn into e_f, and neither the loop nor A settles. The pull-in range
+   ``1 / (2 T_f)`` must also cover the frequency error left by acquisition.
+2. FLL bandwidth. The loop frequency follows the latest angle noise, about
+   ``cf1 sigma_phi`` Hz RMS. Three times that should stay inside the PLL's
+   lock-in range ``zeta wn / pi`` Hz (0.42 Bn for the second-order PLL).
+3. Threshold t in Hz. At most a third of the PLL lock-in range, for example
+   1 Hz for a 10 Hz PLL. ``fll_conv_thresh = round(t T_f 2^20)``.
+4. Average shift s. The smallest ``fll_avg_shift`` with
+   ``2^-s sigma_phi / T_f <= t / 4``. The left side is the RMS noise of A at
+   zero frequency error in Hz. It falls with ``2^-s`` rather than
+   ``2^(-s/2)`` because the angle noise of successive differences cancels in
+   the sum.
+5. Dwell. ``fll_conv_dwell`` at least ``2^(s+1)``, two time constants of A.
+6. Handover. With the second-order PLL set ``handover_updates = 0``. While
+   the PLL pulls in the phase it moves the frequency by tens of hertz, the FLL
+   term reads that as error and adds it to rho, and the second-order loop never
+   corrects rho afterwards. The result is a static phase error that can keep
+   the loop out of lock (a few hundred Hz/s of rate error is enough at
+   Bn = 40 Hz). The third-order PLL corrects rho, so it may use a handover.
+
+A loop whose error stays at 2t or more then keeps A four standard deviations
+away from the threshold for the whole dwell, so it is not declared converged.
+A smaller s or a shorter dwell makes convergence faster and the test weaker.
+The bilinear coefficients do not change any of this, since A only watches the
+loop.
+
+For the 10 Hz design at 1 MSPS (t = 1 Hz):
+
+=========  ===============  =====  ===========  ============  ================  ========
+C/N0       fll_sum_log2     T_f    (C/N0) T_f   sigma_phi     fll_conv_thresh   s, dwell
+=========  ===============  =====  ===========  ============  ================  ========
+40 dB-Hz   11               2 ms   20.5         0.025 turn    2147              6, 128
+35 dB-Hz   12               4 ms   13.0         0.031 turn    4295              5, 64
+=========  ===============  =====  ===========  ============  ================  ========
+
+Settings for the main-path test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level main-path test runs the chain at R = 75, H = 2, D = 1, so the
+loop rate is 1 MSPS and ``loop_decim = 600``. To keep it short we widen both
+loops and use 1 ms sums, which still gives 10 dB per sum at 40 dB-Hz and a
+pull-in range of 488 Hz, half an acquisition bin. The coefficients follow the
+design procedure with tau = 50 us.
+
+=====================  =============================  ================================
+Field                  Value                          Meaning
+=====================  =============================  ================================
+fll_sum_log2           10                             T_f = 1.024 ms
+pll_sum_log2           10                             T = 1.024 ms
+fll_c1                 0x6A3D2E17                     118.7 Hz per turn (FLL Bn 50 Hz)
+fll_c2                 0x582DE05E                     7,049 Hz/s per turn
+pll_c1                 0x54CBD397                     94.77 Hz per turn (Bn 40 Hz)
+pll_c2                 0x453BC55B                     4.836 Hz per turn
+pll_c3                 0                              second order
+pll_third_order        0
+handover_updates       0                              see rule 6
+fll_conv_thresh        4295                           4 Hz
+fll_avg_shift          6 at 40 dB-Hz, 4 at 50 dB-Hz
+fll_conv_dwell         128 at 40 dB-Hz, 32 at 50 dB-Hz
+lock_thresh            27853                          0.85
+unlock_thresh          19661                          0.60
+lock_avg_shift         4
+AGC target             0x1F00                         P = 31.0
+AGC loop_shift         2
+=====================  =============================  ================================
+
+The PLL lock-in range is 17 Hz and the FLL frequency noise at 40 dB-Hz is
+4.2 Hz RMS, so rule 2 holds. At 40 dB-Hz the average has a time constant of
+66 ms and the dwell lasts 131 ms on top of the pull-in, so a test should allow
+about half a second of signal for the FLL. At 50 dB-Hz the shorter average is
+enough and the two take 16 ms and 33 ms.
 
 AGC
 ---
@@ -628,16 +713,33 @@ Latency
 Path                                                   Clocks
 =====================================================  =================
 last set of a sum to ``sum_o.valid``                   SUM_LATENCY = 2
-last set of a sum to ``nco_cmd_o.valid``               TRACK_LATENCY = 55
-``set_i.valid`` to ``set_o.valid`` (AGC)               AGC_LATENCY = 121
+last set of a sum to ``nco_cmd_o.valid``               TRACK_LATENCY = 56
+``nco_status_i`` sampled to ``nco_cmd_o.valid``        WRITE_DELAY = 27
+``set_i.valid`` to ``set_o.valid`` (AGC)               AGC_LATENCY = 115
 ``sum_i.valid`` to the new gain (AGC)                  GAIN_LATENCY = 16
 =====================================================  =================
 
 A latency of L means that an input valid in clock n gives an output valid in
-clock n + L. Every path has a fixed latency. The next set may arrive before the AGC is done
-with a set only if sets come faster than one per ``AGC_LATENCY`` clocks, which
-the loop rate limit of 1 MSPS (600 clocks per set) rules out. Likewise an
-update finishes within 600 clocks, so updates never overlap even with M = 1.
+clock n + L. Every path has a fixed latency.
+
+Inputs must be spaced at least as follows, which the loop rate limit of 1 MSPS
+(600 clocks per set) always meets. Unit testbenches may feed faster, down to
+these limits, and the assertions named in the table fire below them.
+
+=========================  ==================================  ======================
+Input                      Minimum spacing of valid clocks     Assertion
+=========================  ==================================  ======================
+``mbt_track`` set_i        2 clocks                            ``sample_spacing_a``
+``mbt_track`` sums         27 clocks (``2^k`` sets for every   ``start_when_idle_a``
+                           k in use)
+``mbt_agc`` set_i          ``AGC_LATENCY`` = 115 clocks        ``set_spacing_a``
+``mbt_agc`` sum_i          ``GAIN_LATENCY`` = 16 clocks        ``sum_spacing_a``
+=========================  ==================================  ======================
+
+One update occupies the loop filter for 27 clocks, so with sets 2 clocks apart
+k must be at least 4. The AGC detector holds the shift and k of a sum until its
+log2 is done, so a second sum within 16 clocks would be measured with the wrong
+shift. ``mbt_track`` never produces sums that close.
 
 Assertions
 ----------

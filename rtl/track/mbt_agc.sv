@@ -134,6 +134,19 @@ module mbt_agc
     end
   end
 
+  // A sum is in the detector until its power is out
+  logic detect_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detect_busy_q <= 1'b0;
+    end else if (sum_i.valid) begin
+      detect_busy_q <= 1'b1;
+    end else if (power_valid_q) begin
+      detect_busy_q <= 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Gain loop
   // ---------------------------------------------------------------------------
@@ -197,43 +210,72 @@ module mbt_agc
       .result_o (unused_result_1)
   );
 
-  // Round half to even by a variable shift, then limit to 24 bits
-  logic                     round_valid_q;
-  logic        [LANE_W-1:0] round_lane_q;
-  logic signed [      71:0] shifted_q;
-  logic                     half_q;
-  logic                     sticky_q;
-  logic        [      71:0] mask;
-  logic        [     127:0] product_wide;
+  // Round half to even by a variable shift, then limit to 24 bits. The shift
+  // is split into a byte step and a bit step on two clocks, and the masks for
+  // the rounding bit and the bits below it come from registers, since the
+  // shift is fixed for the whole set.
+  localparam int unsigned PRODUCT_W = 72;
 
-  assign product_wide = 128'(product);
+  logic [PRODUCT_W-1:0] sticky_mask_q;
+  logic [PRODUCT_W-1:0] half_mask_q;
 
-  // Bits below the rounding bit
-  always_comb begin
-    for (int i = 0; i < 72; i++) begin
-      mask[i] = $signed(8'(i)) < $signed(8'(right_q)) - 8'sd1;
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < PRODUCT_W; i++) begin
+      sticky_mask_q[i] <= $signed(8'(i)) < $signed(8'(right_q)) - 8'sd1;
+      half_mask_q[i]   <= $signed(8'(i)) == $signed(8'(right_q)) - 8'sd1;
     end
   end
 
+  logic                        coarse_valid_q;
+  logic        [   LANE_W-1:0] coarse_lane_q;
+  logic signed [PRODUCT_W-1:0] coarse_q;
+  logic                        coarse_half_q;
+  logic                        coarse_sticky_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_valid_q <= 1'b0;
+      coarse_valid_q <= 1'b0;
     end else begin
-      round_valid_q <= lane_done;
+      coarse_valid_q <= lane_done;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lane_done) begin
-      round_lane_q <= lane_q;
+      coarse_lane_q   <= lane_q;
+      coarse_half_q   <= |(PRODUCT_W'(product) & half_mask_q);
+      coarse_sticky_q <= |(PRODUCT_W'(product) & sticky_mask_q);
       if (right_q > 7'sd0) begin
-        shifted_q <= product >>> right_q;
-        half_q    <= product_wide[7'($unsigned(right_q - 7'sd1))];
-        sticky_q  <= |(72'(product) & mask);
+        coarse_q <= product >>> {right_q[5:3], 3'd0};
       end else begin
-        shifted_q <= product <<< (-right_q);
-        half_q    <= 1'b0;
-        sticky_q  <= 1'b0;
+        coarse_q <= product;
+      end
+    end
+  end
+
+  logic                        round_valid_q;
+  logic        [   LANE_W-1:0] round_lane_q;
+  logic signed [PRODUCT_W-1:0] shifted_q;
+  logic                        half_q;
+  logic                        sticky_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_valid_q <= 1'b0;
+    end else begin
+      round_valid_q <= coarse_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (coarse_valid_q) begin
+      round_lane_q <= coarse_lane_q;
+      half_q       <= coarse_half_q;
+      sticky_q     <= coarse_sticky_q;
+      if (right_q > 7'sd0) begin
+        shifted_q <= coarse_q >>> right_q[2:0];
+      end else begin
+        shifted_q <= coarse_q <<< (-right_q);
       end
     end
   end
@@ -306,9 +348,10 @@ module mbt_agc
           if (lane_sat) begin
             set_o.flags.agc <= 1'b1;
           end
-        end else begin
-          lane_start_q <= 1'b1;
         end
+      end
+      if (lane_done && lane_q != LANE_W'(LANES - 1)) begin
+        lane_start_q <= 1'b1;
       end
     end
   end
@@ -318,6 +361,7 @@ module mbt_agc
   `MBT_ASSERT(mantissa_matches_gain_a, busy_q |-> mantissa_q == ANTILOG[applied_q[7:0]], clk_i,
               rst_ni)
   `MBT_ASSERT(set_spacing_a, set_i.valid |-> !busy_q, clk_i, rst_ni)
+  `MBT_ASSERT(sum_spacing_a, sum_i.valid |-> !detect_busy_q, clk_i, rst_ni)
   `MBT_ASSERT(
       gain_limit_flag_a,
       (power_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,

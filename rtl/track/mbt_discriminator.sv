@@ -35,21 +35,70 @@ module mbt_discriminator
     logic                  empty;
   } tag_t;
 
-  // Leading bit that differs from the sign
-  logic [SUM_W-2:0] marks;
-  logic [      5:0] top;
-  logic             any;
+  // Leading bit that differs from the sign, searched in groups of eight bits
+  // and combined one clock later to keep the priority encoder off one path
+  localparam int unsigned MARK_W = SUM_W - 1;
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned GROUPS = (MARK_W + GROUP_W - 1) / GROUP_W;
 
-  assign marks = (sum_i.re[SUM_W-2:0] ^ sum_i.re[SUM_W-1:1])
-               | (sum_i.im[SUM_W-2:0] ^ sum_i.im[SUM_W-1:1]);
+  logic [GROUPS*GROUP_W-1:0]      marks;
+  logic [        GROUPS-1:0]      group_any;
+  logic [        GROUPS-1:0][2:0] group_top;
+
+  logic [        MARK_W-1:0]      sign_marks;
+
+  assign sign_marks = (sum_i.re[SUM_W-2:0] ^ sum_i.re[SUM_W-1:1])
+                    | (sum_i.im[SUM_W-2:0] ^ sum_i.im[SUM_W-1:1]);
+  assign marks = (GROUPS * GROUP_W)'(sign_marks);
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |marks[g*GROUP_W+:GROUP_W];
+      group_top[g] = '0;
+      for (int i = 0; i < GROUP_W; i++) begin
+        if (marks[g*GROUP_W+i]) begin
+          group_top[g] = 3'(i);
+        end
+      end
+    end
+  end
+
+  logic                          search_valid_q;
+  logic signed [ SUM_W-1:0]      search_re_q;
+  logic signed [ SUM_W-1:0]      search_im_q;
+  logic        [GROUPS-1:0]      group_any_q;
+  logic        [GROUPS-1:0][2:0] group_top_q;
+  tag_t                          search_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_valid_q <= 1'b0;
+    end else begin
+      search_valid_q <= sum_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    search_re_q <= sum_i.re;
+    search_im_q <= sum_i.im;
+    group_any_q <= group_any;
+    group_top_q <= group_top;
+    search_tag_q <= '{
+        sum_log2: sum_i.sum_log2,
+        mode: sum_mode_i,
+        epoch: epoch_i,
+        empty: !(|group_any)
+    };
+  end
+
+  // Shift distance and direction
+  logic [5:0] top;
 
   always_comb begin
     top = '0;
-    any = 1'b0;
-    for (int i = 0; i < SUM_W - 1; i++) begin
-      if (marks[i]) begin
-        top = 6'(i);
-        any = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_any_q[g]) begin
+        top = 6'(g * GROUP_W) + 6'(group_top_q[g]);
       end
     end
   end
@@ -57,22 +106,24 @@ module mbt_discriminator
   logic                    norm_valid_q;
   logic signed [SUM_W-1:0] re_q;
   logic signed [SUM_W-1:0] im_q;
-  logic        [      5:0] top_q;
+  logic                    shift_right_q;
+  logic        [      5:0] distance_q;
   tag_t                    norm_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       norm_valid_q <= 1'b0;
     end else begin
-      norm_valid_q <= sum_i.valid;
+      norm_valid_q <= search_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    re_q <= sum_i.re;
-    im_q <= sum_i.im;
-    top_q <= top;
-    norm_tag_q <= '{sum_log2: sum_i.sum_log2, mode: sum_mode_i, epoch: epoch_i, empty: !any};
+    re_q <= search_re_q;
+    im_q <= search_im_q;
+    shift_right_q <= top >= 6'(NORM_BIT);
+    distance_q <= (top >= 6'(NORM_BIT)) ? top - 6'(NORM_BIT) : 6'(NORM_BIT) - top;
+    norm_tag_q <= search_tag_q;
   end
 
   // Normalizing shift
@@ -91,12 +142,12 @@ module mbt_discriminator
 
   always_ff @(posedge clk_i) begin
     cordic_tag_q <= norm_tag_q;
-    if (top_q >= 6'(NORM_BIT)) begin
-      x_q <= 24'(re_q >>> (top_q - 6'(NORM_BIT)));
-      y_q <= 24'(im_q >>> (top_q - 6'(NORM_BIT)));
+    if (shift_right_q) begin
+      x_q <= 24'(re_q >>> distance_q);
+      y_q <= 24'(im_q >>> distance_q);
     end else begin
-      x_q <= 24'(re_q <<< (6'(NORM_BIT) - top_q));
-      y_q <= 24'(im_q <<< (6'(NORM_BIT) - top_q));
+      x_q <= 24'(re_q <<< distance_q);
+      y_q <= 24'(im_q <<< distance_q);
     end
   end
 

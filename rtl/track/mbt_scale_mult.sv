@@ -60,7 +60,12 @@ module mbt_scale_mult #(
   logic signed [MUL_W-1:0] mul_a_q;
   logic signed [MUL_W-1:0] mul_b_q;
   logic [1:0] weight_q;
-  logic signed [2*MUL_W-1:0] product_q;
+  // The 17 x 17 product is formed as two 17 x 9 partial products and added
+  // on the next clock
+  localparam int unsigned PART_W = 9;
+
+  logic signed [MUL_W+PART_W-1:0] part_low_q;
+  logic signed [MUL_W+PART_W-1:0] part_high_q;
   logic signed [2*MUL_W-1:0] product_qq;
   logic [2:0] token_q;
   logic [2:0] first_q;
@@ -84,9 +89,10 @@ module mbt_scale_mult #(
     mul_a_q <= pair[1] ? MUL_W'(a_q[OP_W-1:LIMB_W]) : $signed({1'b0, a_q[LIMB_W-1:0]});
     mul_b_q <= pair[0] ? MUL_W'(b_q[OP_W-1:LIMB_W]) : $signed({1'b0, b_q[LIMB_W-1:0]});
     weight_q <= 2'(pair[1]) + 2'(pair[0]);
-    product_q <= mul_a_q * mul_b_q;
+    part_low_q <= mul_a_q * $signed({1'b0, mul_b_q[PART_W-2:0]});
+    part_high_q <= mul_a_q * $signed(mul_b_q[MUL_W-1:PART_W-1]);
     weight_p_q <= weight_q;
-    product_qq <= product_q;
+    product_qq <= ((2 * MUL_W)'(part_high_q) <<< (PART_W - 1)) + (2 * MUL_W)'(part_low_q);
     weight_pp_q <= weight_p_q;
   end
 

@@ -11,3 +11,4 @@ mbt_pll_filter.sv
 mbt_lock_detect.sv
 mbt_track.sv
 mbt_agc.sv
+mbt_cn0_est.sv

@@ -1,0 +1,516 @@
+// Channel-0 C/N0 estimate, one result per interval of 2^I loop samples
+//
+// The interval is cut into pairs of 2^b-sample sub-blocks A and B. For each
+// pair we add |A + B|^2 into S and |A - B|^2 into D, after a shift by b + 5
+// that leaves 20-bit components. At the end of the interval the result is
+// 10 log10((S - D) / D) plus the host's noise-bandwidth constant, through one
+// log2 unit and one constant multiply.
+module mbt_cn0_est
+  import mbt_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  cn0_cfg_t    cfg_i,
+    input  loop_set_t   set_i,
+    output cn0_status_t cn0_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned POS_W = 24;
+  localparam int unsigned SUB_MAX = 10;
+  localparam int unsigned INTERVAL_MAX = 24;
+  localparam int unsigned PRE_SHIFT = 5;
+  localparam int unsigned BLOCK_W = 48;
+  localparam int unsigned SQ_W = 20;
+  localparam int unsigned POWER_W = 72;
+  localparam int unsigned LOG_IN_W = 64;
+  localparam int unsigned LAMBDA_W = 24;
+  localparam int unsigned TEN_LOG2_W = 18;
+  localparam logic [TEN_LOG2_W-1:0] TEN_LOG10_TWO = 18'd197283;
+  localparam int unsigned MIN_SPACING = 8;
+  localparam int unsigned STEPS = 20;
+  localparam int unsigned CN0_LATENCY = 33;
+
+  typedef logic [CN0_SUB_LOG2_W-1:0] sub_log2_t;
+  typedef logic [CN0_INTERVAL_LOG2_W-1:0] interval_log2_t;
+
+  // Settings, latched on the first sample of an interval
+  logic [POS_W-1:0] pos_q;
+  sub_log2_t sub_q;
+  interval_log2_t interval_q;
+  sub_log2_t sub_cfg;
+  interval_log2_t interval_cfg;
+  sub_log2_t sub_now;
+  interval_log2_t interval_now;
+
+  always_comb begin
+    sub_cfg = (cfg_i.sub_log2 > sub_log2_t'(SUB_MAX)) ? sub_log2_t'(SUB_MAX) : cfg_i.sub_log2;
+    interval_cfg = cfg_i.interval_log2;
+    if (interval_cfg > interval_log2_t'(INTERVAL_MAX)) begin
+      interval_cfg = interval_log2_t'(INTERVAL_MAX);
+    end
+    if (interval_cfg < interval_log2_t'(sub_cfg) + 1'b1) begin
+      interval_cfg = interval_log2_t'(sub_cfg) + 1'b1;
+    end
+  end
+
+  assign sub_now      = (pos_q == '0) ? sub_cfg : sub_q;
+  assign interval_now = (pos_q == '0) ? interval_cfg : interval_q;
+
+  // Position decode
+  logic [POS_W-1:0] sub_mask;
+  logic [POS_W-1:0] interval_mask;
+  logic             sub_start;
+  logic             sub_end;
+  logic             second_half;
+  logic             interval_end;
+  logic             first_pair;
+
+  assign sub_mask      = (POS_W'(1) << sub_now) - 1'b1;
+  assign interval_mask = (POS_W'(1) << interval_now) - 1'b1;
+  assign sub_start     = (pos_q & sub_mask) == '0;
+  assign sub_end       = (pos_q & sub_mask) == sub_mask;
+  assign second_half   = pos_q[5'(sub_now)];
+  assign interval_end  = (pos_q & interval_mask) == interval_mask;
+  assign first_pair    = (pos_q >> sub_now) <= POS_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q      <= '0;
+      sub_q      <= '0;
+      interval_q <= interval_log2_t'(1);
+    end else if (set_i.valid) begin
+      sub_q      <= sub_now;
+      interval_q <= interval_now;
+      pos_q      <= interval_end ? '0 : pos_q + 1'b1;
+    end
+  end
+
+  // Tick
+  logic           tick_q;
+  logic           last_q;
+  interval_log2_t tick_interval_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q          <= 1'b0;
+      last_q          <= 1'b0;
+      tick_interval_q <= '0;
+    end else begin
+      tick_q <= set_i.valid;
+      last_q <= set_i.valid && interval_end;
+      if (set_i.valid) begin
+        tick_interval_q <= interval_now;
+      end
+    end
+  end
+
+  // Sub-block sums
+  logic signed [BLOCK_W-1:0] block_re;
+  logic signed [BLOCK_W-1:0] block_im;
+  logic block_re_settled;
+  logic block_im_settled;
+
+  mbt_wide_acc #(
+      .CHUNK_W(24),
+      .CHUNKS (2)
+  ) u_block_re (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (set_i.valid && sub_start),
+      .add_i    (set_i.valid),
+      .addend_i (BLOCK_W'(set_i.ch[0].re)),
+      .sum_o    (block_re),
+      .settled_o(block_re_settled)
+  );
+
+  mbt_wide_acc #(
+      .CHUNK_W(24),
+      .CHUNKS (2)
+  ) u_block_im (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (set_i.valid && sub_start),
+      .add_i    (set_i.valid),
+      .addend_i (BLOCK_W'(set_i.ch[0].im)),
+      .sum_o    (block_im),
+      .settled_o(block_im_settled)
+  );
+
+  // Pair timing, one flag per clock after the sample
+  logic      [1:0] end_first_q;
+  logic      [1:0] end_pair_q;
+  logic      [1:0] pair_first_q;
+  logic      [1:0] pair_last_q;
+  sub_log2_t       pair_sub_q   [2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_first_q  <= '0;
+      end_pair_q   <= '0;
+      pair_first_q <= '0;
+      pair_last_q  <= '0;
+      pair_sub_q   <= '{default: '0};
+    end else begin
+      end_first_q  <= {end_first_q[0], set_i.valid && sub_end && !second_half};
+      end_pair_q   <= {end_pair_q[0], set_i.valid && sub_end && second_half};
+      pair_first_q <= {pair_first_q[0], first_pair};
+      pair_last_q  <= {pair_last_q[0], interval_end};
+      pair_sub_q   <= '{sub_now, pair_sub_q[0]};
+    end
+  end
+
+  // Sum and difference, two 24-bit chunks
+  logic signed [BLOCK_W-1:0] first_re_q;
+  logic signed [BLOCK_W-1:0] first_im_q;
+
+  always_ff @(posedge clk_i) begin
+    if (end_first_q[1]) begin
+      first_re_q <= block_re;
+      first_im_q <= block_im;
+    end
+  end
+
+  typedef struct packed {
+    logic [24:0] low;
+    logic [23:0] high_a;
+    logic [23:0] high_b;
+  } split_t;
+
+  function automatic split_t split_add(logic [BLOCK_W-1:0] a, logic [BLOCK_W-1:0] b,
+                                       logic subtract);
+    split_t result;
+    logic [23:0] b_low;
+    b_low = subtract ? ~b[23:0] : b[23:0];
+    result.low = {1'b0, a[23:0]} + {1'b0, b_low} + 25'(subtract);
+    result.high_a = a[47:24];
+    result.high_b = subtract ? ~b[47:24] : b[47:24];
+    return result;
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] split_finish(split_t part);
+    logic [23:0] high;
+    high = part.high_a + part.high_b + 24'(part.low[24]);
+    return {high, part.low[23:0]};
+  endfunction
+
+  split_t                    part_q        [4];
+  logic signed [BLOCK_W-1:0] whole_q       [4];
+  logic signed [   SQ_W-1:0] scaled_q      [4];
+  logic        [        2:0] stage_q;
+  logic        [        2:0] first_stage_q;
+  logic        [        2:0] last_stage_q;
+  sub_log2_t                 stage_sub_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q       <= '0;
+      first_stage_q <= '0;
+      last_stage_q  <= '0;
+      stage_sub_q   <= '0;
+    end else begin
+      stage_q       <= {stage_q[1:0], end_pair_q[1]};
+      first_stage_q <= {first_stage_q[1:0], end_pair_q[1] && pair_first_q[1]};
+      last_stage_q  <= {last_stage_q[1:0], end_pair_q[1] && pair_last_q[1]};
+      if (end_pair_q[1]) begin
+        stage_sub_q <= pair_sub_q[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end_pair_q[1]) begin
+      part_q[0] <= split_add(first_re_q, block_re, 1'b0);
+      part_q[1] <= split_add(first_im_q, block_im, 1'b0);
+      part_q[2] <= split_add(first_re_q, block_re, 1'b1);
+      part_q[3] <= split_add(first_im_q, block_im, 1'b1);
+    end
+    if (stage_q[0]) begin
+      for (int i = 0; i < 4; i++) begin
+        whole_q[i] <= split_finish(part_q[i]);
+      end
+    end
+    if (stage_q[1]) begin
+      for (int i = 0; i < 4; i++) begin
+        scaled_q[i] <= SQ_W'(whole_q[i] >>> (5'(stage_sub_q) + 5'(PRE_SHIFT)));
+      end
+    end
+  end
+
+  // One shared square, four operands in turn: u_re and u_im into S, then
+  // w_re and w_im into D
+  logic [1:0] feed_q;
+  logic feeding_q;
+  logic first_feed_q;
+  logic last_feed_q;
+  logic signed [SQ_W-1:0] operand_q;
+  logic signed [2*SQ_W-1:0] square_q;
+  logic signed [2*SQ_W-1:0] square_qq;
+  logic [2:0] square_valid_q;
+  logic [1:0] square_index_q[3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_q         <= '0;
+      feeding_q      <= 1'b0;
+      first_feed_q   <= 1'b0;
+      last_feed_q    <= 1'b0;
+      square_valid_q <= '0;
+      square_index_q <= '{default: '0};
+    end else begin
+      if (stage_q[2]) begin
+        feeding_q    <= 1'b1;
+        feed_q       <= '0;
+        first_feed_q <= first_stage_q[2];
+        last_feed_q  <= last_stage_q[2];
+      end else if (feeding_q) begin
+        feed_q <= feed_q + 1'b1;
+        if (feed_q == 2'd3) begin
+          feeding_q <= 1'b0;
+        end
+      end
+      square_valid_q <= {square_valid_q[1:0], feeding_q};
+      square_index_q <= '{feed_q, square_index_q[0], square_index_q[1]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    operand_q <= scaled_q[feed_q];
+    square_q  <= operand_q * operand_q;
+    square_qq <= square_q;
+  end
+
+  logic add_s;
+  logic add_d;
+  logic clear_s;
+  logic clear_d;
+  logic last_add;
+
+  assign add_s    = square_valid_q[2] && !square_index_q[2][1];
+  assign add_d    = square_valid_q[2] && square_index_q[2][1];
+  assign clear_s  = add_s && first_feed_q && square_index_q[2] == 2'd0;
+  assign clear_d  = add_d && first_feed_q && square_index_q[2] == 2'd2;
+  assign last_add = add_d && last_feed_q && square_index_q[2] == 2'd3;
+
+  logic signed [POWER_W-1:0] power_s;
+  logic signed [POWER_W-1:0] power_d;
+  logic power_s_settled;
+  logic power_d_settled;
+
+  mbt_wide_acc #(
+      .CHUNK_W(24),
+      .CHUNKS (3)
+  ) u_power_s (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_s),
+      .add_i    (add_s),
+      .addend_i (POWER_W'(square_qq)),
+      .sum_o    (power_s),
+      .settled_o(power_s_settled)
+  );
+
+  mbt_wide_acc #(
+      .CHUNK_W(24),
+      .CHUNKS (3)
+  ) u_power_d (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_d),
+      .add_i    (add_d),
+      .addend_i (POWER_W'(square_qq)),
+      .sum_o    (power_d),
+      .settled_o(power_d_settled)
+  );
+
+  // Interval end sequence, one step per clock
+  logic [STEPS-1:0] step_q;
+  logic last_add_q;
+  logic [2:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_add_q <= 1'b0;
+      settle_q   <= '0;
+      step_q     <= '0;
+    end else begin
+      last_add_q <= last_add;
+      settle_q   <= {settle_q[1:0], last_add_q};
+      step_q     <= {step_q[STEPS-2:0], settle_q[2]};
+    end
+  end
+
+  // S - D through a third accumulator: S, then ~D, then 1
+  logic signed [POWER_W-1:0] power_diff;
+  logic [POWER_W-1:0] d_hold_q;
+  logic d_zero_q;
+  logic diff_settled;
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[0]) begin
+      d_hold_q <= power_d;
+      d_zero_q <= power_d == '0;
+    end
+  end
+
+  logic [POWER_W-1:0] diff_addend;
+
+  always_comb begin
+    diff_addend = '0;
+    if (step_q[0]) diff_addend = power_s;
+    if (step_q[1]) diff_addend = ~d_hold_q;
+    if (step_q[2]) diff_addend = POWER_W'(1);
+  end
+
+  mbt_wide_acc #(
+      .CHUNK_W(24),
+      .CHUNKS (3)
+  ) u_power_diff (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (step_q[0]),
+      .add_i    (|step_q[2:0]),
+      .addend_i (diff_addend),
+      .sum_o    (power_diff),
+      .settled_o(diff_settled)
+  );
+
+  // Logs of S - D and D, one after the other
+  logic                no_signal_q;
+  logic                log_valid;
+  logic [LOG_IN_W-1:0] log_value;
+  logic                log_done;
+  logic [         5:0] log_int;
+  logic [        15:0] log_frac;
+  logic                log_zero;
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[5]) begin
+      no_signal_q <= power_diff[POWER_W-1] || power_diff == '0;
+    end
+  end
+
+  assign log_valid = step_q[5] || step_q[6];
+  assign log_value = step_q[5] ? LOG_IN_W'(power_diff) : LOG_IN_W'(d_hold_q);
+
+  mbt_log2 #(
+      .IN_W(LOG_IN_W)
+  ) u_log2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(log_valid),
+      .value_i(log_value),
+      .valid_o(log_done),
+      .int_o  (log_int),
+      .frac_o (log_frac),
+      .zero_o (log_zero)
+  );
+
+  logic signed [LAMBDA_W-1:0] log_signal_q;
+  logic signed [LAMBDA_W-1:0] lambda_q;
+  logic signed [LAMBDA_W+TEN_LOG2_W:0] scaled_lambda_q;
+  logic signed [LAMBDA_W+TEN_LOG2_W:0] scaled_lambda_qq;
+  logic signed [LAMBDA_W-1:0] log_now;
+
+  assign log_now = LAMBDA_W'({log_int, log_frac});
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[11]) begin
+      log_signal_q <= log_now;
+    end
+    if (step_q[12]) begin
+      lambda_q <= log_signal_q - log_now;
+    end
+    scaled_lambda_q  <= lambda_q * $signed({1'b0, TEN_LOG10_TWO});
+    scaled_lambda_qq <= scaled_lambda_q;
+  end
+
+  // Add the bandwidth constant and limit to Q8.8
+  logic signed [18:0] total;
+  logic signed [18:0] total_q;
+  logic               limit_high;
+  logic               limit_low;
+
+  assign total = 19'(scaled_lambda_qq >>> 24) + 19'(cfg_i.bw_db);
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[15]) begin
+      total_q <= total;
+    end
+  end
+
+  assign limit_high = total_q > 19'sd32767;
+  assign limit_low  = total_q < -19'sd32768;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cn0_o.valid     <= 1'b0;
+      cn0_o.cn0       <= '0;
+      cn0_o.no_signal <= 1'b0;
+      cn0_o.sat       <= 1'b0;
+    end else begin
+      cn0_o.valid <= step_q[16];
+      if (step_q[16]) begin
+        if (d_zero_q) begin
+          cn0_o.cn0       <= 16'sh7fff;
+          cn0_o.no_signal <= 1'b0;
+          cn0_o.sat       <= 1'b1;
+        end else if (no_signal_q) begin
+          cn0_o.cn0       <= 16'sh8000;
+          cn0_o.no_signal <= 1'b1;
+          cn0_o.sat       <= 1'b0;
+        end else begin
+          cn0_o.cn0       <= limit_high ? 16'sh7fff : (limit_low ? 16'sh8000 : 16'(total_q));
+          cn0_o.no_signal <= 1'b0;
+          cn0_o.sat       <= limit_high || limit_low;
+        end
+      end
+    end
+  end
+
+  assign cn0_o.tick          = tick_q;
+  assign cn0_o.last          = last_q;
+  assign cn0_o.interval_log2 = tick_interval_q;
+
+  logic unused;
+  assign unused = ^{set_i.index, set_i.flags, set_i.ch[3:1], block_re_settled, block_im_settled,
+                    power_s_settled, power_d_settled, diff_settled, log_zero,
+                    scaled_lambda_qq[23:0]};
+
+  // Spacing and settling
+  logic [3:0] since_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_set_q <= 4'hf;
+    end else if (set_i.valid) begin
+      since_set_q <= '0;
+    end else if (since_set_q != 4'hf) begin
+      since_set_q <= since_set_q + 1'b1;
+    end
+  end
+
+  `MBT_ASSERT(set_spacing_a, set_i.valid |-> since_set_q >= 4'(MIN_SPACING - 1), clk_i, rst_ni)
+  `MBT_ASSERT(pair_settled_a, end_pair_q[1] |-> block_re_settled && block_im_settled, clk_i, rst_ni)
+  `MBT_ASSERT(power_settled_a, step_q[0] |-> power_s_settled && power_d_settled, clk_i, rst_ni)
+  `MBT_ASSERT(diff_settled_a, step_q[5] |-> diff_settled, clk_i, rst_ni)
+  `MBT_ASSERT(one_result_a, settle_q[2] |-> step_q == '0, clk_i, rst_ni)
+  `MBT_ASSERT(log_in_order_a, log_done |-> step_q[11] || step_q[12], clk_i, rst_ni)
+  `MBT_ASSERT(feed_idle_a, stage_q[2] |-> !feeding_q, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic [CN0_LATENCY-1:0] last_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_delay_q <= '0;
+    end else begin
+      last_delay_q <= {last_delay_q[CN0_LATENCY-2:0], last_q};
+    end
+  end
+
+  `MBT_ASSERT(result_latency_a, cn0_o.valid |-> last_delay_q[CN0_LATENCY-1], clk_i, rst_ni)
+`endif
+  `MBT_ASSERT_KNOWN(valid_known_a, cn0_o.valid, clk_i, rst_ni)
+
+endmodule
