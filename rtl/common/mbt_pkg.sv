@@ -24,7 +24,7 @@ package mbt_pkg;
   localparam int unsigned FREQ_W = PHASE_W + FREQ_FRAC_W;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned PHASE_WORD_W = 24;
-  localparam int unsigned SINE_W = 18;
+  localparam int unsigned SINE_W = 19;  // signed sine unit output, 18-bit table
   localparam int unsigned SINE_ADDR_W = 9;
   localparam int unsigned MIX_W = 18;
 
@@ -208,6 +208,59 @@ package mbt_pkg;
     logic                     frozen;
     logic                     gain_limit;  // pulse: gain integrator was limited
   } agc_status_t;
+
+  // ---------------------------------------------------------------------------
+  // C/N0 and holdover
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CN0_SUB_LOG2_W = 4;
+  localparam int unsigned CN0_INTERVAL_LOG2_W = 5;
+  localparam int unsigned TIME_W = 48;  // sample labels, ADC samples modulo 2^48
+
+  typedef logic signed [15:0] cn0_db_t;  // dB-Hz, signed Q8.8
+
+  typedef struct packed {
+    logic [CN0_SUB_LOG2_W-1:0]      sub_log2;       // sub-block of 2^b loop samples
+    logic [CN0_INTERVAL_LOG2_W-1:0] interval_log2;  // interval of 2^I loop samples
+    cn0_db_t                        bw_db;          // 10 log10(f_loop / 2^(b+1))
+  } cn0_cfg_t;
+
+  typedef struct packed {
+    logic                           tick;           // pulse: one clock after each set
+    logic                           last;           // with tick: last sample of an interval
+    logic [CN0_INTERVAL_LOG2_W-1:0] interval_log2;  // with tick
+    logic                           valid;          // pulse: result of the interval that ended
+    cn0_db_t                        cn0;
+    logic                           no_signal;
+    logic                           sat;
+  } cn0_status_t;
+
+  typedef struct packed {
+    cn0_db_t     loss_thresh;
+    cn0_db_t     recovery_thresh;
+    cn0_db_t     qualify_thresh;
+    logic [7:0]  loss_count;
+    logic [7:0]  recovery_count;
+    logic [15:0] timeout;      // C/N0 results in HOLDOVER before REACQUIRE
+    logic [3:0]  alpha_shift;
+    logic [3:0]  beta_shift;
+    logic [19:0] loop_decim;   // ADC samples per loop sample
+  } holdover_cfg_t;
+
+  typedef struct packed {
+    logic    low;        // last interval below the loss threshold
+    logic    loss;
+    logic    recovered;
+    logic    timeout;
+    logic    loaded;     // the NCO load of this HOLDOVER visit was written
+    logic    seeded;
+    logic    fresh;      // estimates still extrapolated from the seed
+    logic    updated;    // pulse: an interval was processed
+    logic    qualified;  // with updated: the interval corrected the estimates
+    logic    sat;        // pulse: an estimate or the rate was limited
+    freq_t   freq;       // frequency estimate at its reference time
+    rate_t   rate;       // rate estimate, NCO units
+    cn0_db_t cn0;        // last C/N0 result
+  } holdover_status_t;
 
   // ---------------------------------------------------------------------------
   // Acquisition

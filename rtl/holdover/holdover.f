@@ -1,0 +1,1 @@
+mbt_holdover.sv
