@@ -357,4 +357,44 @@ package mbt_pkg;
     REC_STATUS      = 4'd3
   } record_type_e;
 
+  // ---------------------------------------------------------------------------
+  // Measurement
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DB_W = 16;     // dB values are signed Q8.8
+  localparam int unsigned ANGLE_W = 16;  // angles are signed, pi = 2^15
+  localparam int unsigned DUMP_W = 20;   // loop samples per output interval
+
+  typedef logic signed [DB_W-1:0] db_t;
+  typedef logic signed [ANGLE_W-1:0] angle_t;
+
+  typedef struct packed {
+    logic [CHANNELS-1:0]      active;
+    logic [DUMP_W-1:0]        dump_length;  // loop samples per record
+  } meas_cfg_t;
+
+  // One measurement interval. Channel 0 power is in dB relative to a full-scale
+  // complex sample; channels 1 to 3 are relative to channel 0.
+  typedef struct packed {
+    logic                     valid;       // pulse, one per interval
+    logic [CHANNELS-1:0]      active;
+    logic [SET_INDEX_W-1:0]   last_index;  // set index of the last loop sample
+    db_t                      power_db;
+    db_t [CHANNELS-1:1]       rel_db;
+    angle_t [CHANNELS-1:1]    rel_phase;
+    sat_flags_t               flags;       // every saturation in the interval
+    logic                     sat;         // a measurement accumulator saturated
+  } meas_result_t;
+
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SECONDS_W = 32;
+  localparam int unsigned TICKS_W = 30;
+
+  typedef struct packed {
+    logic [SECONDS_W-1:0] seconds;
+    logic [TICKS_W-1:0]   ticks;        // clocks since the last second
+    logic                 free_running; // no PPS accepted since the flywheel took over
+  } timestamp_t;
+
 endpackage
