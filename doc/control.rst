@@ -42,6 +42,7 @@ tracking mode and whether the AGC may move.
      - ``TRK_OFF``
      - frozen
      - verified or rejected, at most ``VERIFY_TIMEOUT`` x 1,024 loop samples
+       per verification
    * - FLL
      - 3
      - tracking
@@ -138,8 +139,13 @@ same clock.
      - return, count + 1
 
 A timeout counts from zero at the entry to the state, so a timeout value of 0
-leaves the state on its first clock. A count reaches its limit in the clock
-after the last update it needs, and the state changes on the edge after that.
+leaves the state on its first clock. The VERIFY count also restarts from zero
+at every sideband candidate and line-held event of the acquisition unit,
+because the sideband search verifies up to 2 x ``SIDEBAND_STEPS`` further
+lines before it reports ``VERIFIED`` or ``REJECTED``, and each of them gets a
+full wait. A timeout in the same clock as such an event still ends VERIFY.
+A count reaches its limit in the clock after the last update it needs, and
+the state changes on the edge after that.
 ``fll_converged`` and ``pll_locked`` are taken as levels. The FLL ignores
 ``fll_converged`` until the first update of the visit, so a level left from an
 earlier visit cannot skip the FLL.

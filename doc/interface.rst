@@ -490,8 +490,9 @@ read after reset the captured values are zero.
      -
      - 11
      - ``AGC_FROZEN``
-     - 0
-     - From the AGC
+     - 1
+     - From the AGC. High in every state but FLL and PLL, so it is set after
+       reset.
    * -
      -
      - 12
@@ -580,7 +581,7 @@ read after reset the captured values are zero.
      - ``EVENT``
      - 0
      - Kind of the last event: 1 candidate, 2 verified, 3 rejected,
-       4 sweep end
+       4 sweep end, 5 sideband candidate, 6 line held, 7 sideband rejected
    * -
      -
      - 31:16
@@ -1029,6 +1030,13 @@ Field formats are in :doc:`acquisition`. Every field here is restart class.
      - ``VERIFY_WINDOW``
      - 00
      - Largest distance of a verified peak from bin 512
+   * -
+     -
+     - 31:24
+     - ``SIDEBAND_STEPS``
+     - 00
+     - Sweep steps searched on each side of a verified line, 0 turns the
+       sideband search off
    * - 0x1B8
      - ``ACQ_THRESH``
      - 15:0

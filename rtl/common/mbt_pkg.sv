@@ -363,6 +363,8 @@ package mbt_pkg;
   localparam int unsigned DB_W = 16;     // dB values are signed Q8.8
   localparam int unsigned ANGLE_W = 16;  // angles are signed, pi = 2^15
   localparam int unsigned DUMP_W = 20;   // loop samples per output interval
+  localparam int unsigned MEAS_SUM_W = 44;  // channel sum per component, never overflows
+  localparam int unsigned MEAS_GAIN_SUM_W = 85;  // gain sum in units of 2^-41
 
   typedef logic signed [DB_W-1:0] db_t;
   typedef logic signed [ANGLE_W-1:0] angle_t;
@@ -382,7 +384,7 @@ package mbt_pkg;
     db_t [CHANNELS-1:1]       rel_db;
     angle_t [CHANNELS-1:1]    rel_phase;
     sat_flags_t               flags;       // every saturation in the interval
-    logic                     sat;         // a measurement accumulator saturated
+    logic                     sat;         // a gain term or a result was limited
   } meas_result_t;
 
   // ---------------------------------------------------------------------------

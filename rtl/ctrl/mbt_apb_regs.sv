@@ -196,8 +196,24 @@ module mbt_apb_regs
   // -------------------------------------------------------------------------
   // Address decode and read mux
   // -------------------------------------------------------------------------
-  assign addr = {paddr_i[11:2], 2'b00};
-  assign strobe_mask = {{8{pstrb_i[3]}}, {8{pstrb_i[2]}}, {8{pstrb_i[1]}}, {8{pstrb_i[0]}}};
+  // The master holds address, direction, data and strobes from the setup
+  // phase to the end of the access, so the access works on copies taken one
+  // clock earlier and the port delay stays out of the decode. The copies have
+  // no reset because they must also follow a transfer started during reset.
+  logic                        pwrite_q;
+  logic     [            11:0] paddr_q;
+  logic     [            31:0] pwdata_q;
+  logic     [             3:0] pstrb_q;
+
+  always_ff @(posedge clk_i) begin
+    pwrite_q <= pwrite_i;
+    paddr_q  <= paddr_i;
+    pwdata_q <= pwdata_i;
+    pstrb_q  <= pstrb_i;
+  end
+
+  assign addr = {paddr_q[11:2], 2'b00};
+  assign strobe_mask = {{8{pstrb_q[3]}}, {8{pstrb_q[2]}}, {8{pstrb_q[1]}}, {8{pstrb_q[0]}}};
   assign coef_hit = (addr >= COEF_BASE) && (addr < COEF_BASE + 12'(4 * FIR_TAPS));
   assign coef_index = addr[7:2];
   assign coef_table = {{COEF_W{1'b0}}, dec_shadow_q.fir_coef};
@@ -337,6 +353,7 @@ module mbt_apb_regs
         ADDR_ACQ_SETTLE: begin
           read_word[15:0]  = acq_shadow_q.settle;
           read_word[23:16] = acq_shadow_q.verify_window;
+          read_word[31:24] = acq_shadow_q.sideband_steps;
         end
         ADDR_ACQ_THRESH: read_word = {acq_shadow_q.verify_thresh, acq_shadow_q.cand_thresh};
         ADDR_SEQ_NOMINAL_LO: read_word = seq_shadow_q.nominal[31:0];
@@ -351,19 +368,19 @@ module mbt_apb_regs
   end
 
   // Bytes without a strobe keep the value that is there now
-  assign write_word = (read_word & ~strobe_mask) | (pwdata_i & strobe_mask);
+  assign write_word = (read_word & ~strobe_mask) | (pwdata_q & strobe_mask);
 
   // -------------------------------------------------------------------------
   // Transfer control
   // -------------------------------------------------------------------------
   assign access = psel_i && penable_i && !pready_q;
-  assign commit_request = access && pwrite_i && (addr == ADDR_COMMIT) && pstrb_i[0] && pwdata_i[0];
+  assign commit_request = access && pwrite_q && (addr == ADDR_COMMIT) && pstrb_q[0] && pwdata_q[0];
   assign commit_ok = commit_request && (check_fail_q == '0);
   assign commit_refused = commit_request && (check_fail_q != '0);
-  assign restart_commit = commit_ok && (restart_dirty_q || (pstrb_i[0] && pwdata_i[1]));
-  assign error = !mapped || (pwrite_i && read_only) || commit_refused;
-  assign write_en = access && pwrite_i && mapped && !read_only;
-  assign read_en = access && !pwrite_i && mapped;
+  assign restart_commit = commit_ok && (restart_dirty_q || (pstrb_q[0] && pwdata_q[1]));
+  assign error = !mapped || (pwrite_q && read_only) || commit_refused;
+  assign write_en = access && pwrite_q && mapped && !read_only;
+  assign read_en = access && !pwrite_q && mapped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,8 +478,9 @@ module mbt_apb_regs
           acq_shadow_d.window_half = write_word[29:28];
         end
         ADDR_ACQ_SETTLE: begin
-          acq_shadow_d.settle        = write_word[15:0];
-          acq_shadow_d.verify_window = write_word[23:16];
+          acq_shadow_d.settle         = write_word[15:0];
+          acq_shadow_d.verify_window  = write_word[23:16];
+          acq_shadow_d.sideband_steps = write_word[31:24];
         end
         ADDR_ACQ_THRESH: begin
           acq_shadow_d.cand_thresh   = write_word[15:0];
@@ -538,7 +556,7 @@ module mbt_apb_regs
       restart_dirty_q <= 1'b0;
     end else if (commit_ok) begin
       restart_dirty_q <= 1'b0;
-    end else if (write_en && (pstrb_i != '0) && restart_hit) begin
+    end else if (write_en && (pstrb_q != '0) && restart_hit) begin
       restart_dirty_q <= 1'b1;
     end
   end
@@ -619,7 +637,7 @@ module mbt_apb_regs
   // -------------------------------------------------------------------------
   // Control, flush and host NCO values
   // -------------------------------------------------------------------------
-  assign enable_rise = write_en && (addr == ADDR_CONTROL) && pstrb_i[0] && pwdata_i[0] && !enable_q;
+  assign enable_rise = write_en && (addr == ADDR_CONTROL) && pstrb_q[0] && pwdata_q[0] && !enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -627,8 +645,8 @@ module mbt_apb_regs
       flush_q    <= 1'b0;
       host_cmd_q <= '0;
     end else begin
-      if (write_en && addr == ADDR_CONTROL && pstrb_i[0]) begin
-        enable_q <= pwdata_i[0];
+      if (write_en && addr == ADDR_CONTROL && pstrb_q[0]) begin
+        enable_q <= pwdata_q[0];
       end
       flush_q         <= restart_commit;
       host_cmd_q      <= '0;
@@ -661,7 +679,7 @@ module mbt_apb_regs
     flags_set[FLAG_INTEGRATOR_SAT] = track_status_i.integrator_sat;
     flags_set[FLAG_PPS] = pps_i && !pps_q;
     flags_set[FLAG_AGC_GAIN_LIMIT] = agc_status_i.gain_limit;
-    flags_clear = (write_en && addr == ADDR_FLAGS) ? pwdata_i[FLAG_W-1:0] &
+    flags_clear = (write_en && addr == ADDR_FLAGS) ? pwdata_q[FLAG_W-1:0] &
         strobe_mask[FLAG_W-1:0] : '0;
   end
 
@@ -698,27 +716,6 @@ module mbt_apb_regs
   // -------------------------------------------------------------------------
   // Assertions
   // -------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  logic        pwrite_q;
-  logic [11:0] paddr_q;
-  logic [31:0] pwdata_q;
-  logic [ 3:0] pstrb_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pwrite_q <= 1'b0;
-      paddr_q  <= '0;
-      pwdata_q <= '0;
-      pstrb_q  <= '0;
-    end else begin
-      pwrite_q <= pwrite_i;
-      paddr_q  <= paddr_i;
-      pwdata_q <= pwdata_i;
-      pstrb_q  <= pstrb_i;
-    end
-  end
-`endif
-
   // Setup is followed by access, and the master holds still while we wait
   `MBT_ASSERT(apb_setup_then_access_a, (psel_i && !penable_i) |=> (psel_i && penable_i), clk_i,
               rst_ni)
@@ -726,6 +723,10 @@ module mbt_apb_regs
   `MBT_ASSERT(
       apb_stable_a,
       (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && pwrite_i == pwrite_q && paddr_i == paddr_q && (!pwrite_i || (pwdata_i == pwdata_q && pstrb_i == pstrb_q))),
+      clk_i, rst_ni)
+  `MBT_ASSERT(
+      apb_access_uses_copy_a,
+      access |-> (pwrite_i == pwrite_q && paddr_i == paddr_q && (!pwrite_i || (pwdata_i == pwdata_q && pstrb_i == pstrb_q))),
       clk_i, rst_ni)
   `MBT_ASSERT(apb_one_wait_a, (psel_i && penable_i && !pready_o) |=> pready_o, clk_i, rst_ni)
   `MBT_ASSERT(apb_ready_in_access_a, pready_o |-> (psel_i && penable_i), clk_i, rst_ni)

@@ -53,12 +53,18 @@ module mbt_sequencer
   logic dwell_held;
   logic exhausted;
   logic verify_expired;
+  logic verify_restart;
   logic fll_expired;
   logic pll_expired;
 
   // Waits and budget
   assign exhausted = recovery_q > RECOVERY_COUNT_W'(cfg_i.recovery_budget);
   assign verify_expired = wait_q >= cfg_i.verify_timeout;
+
+  // The sideband search verifies further lines before it hands one over, and
+  // each of its steps gets a full VERIFY wait of its own.
+  assign verify_restart = state_q == SEQ_VERIFY &&
+      (acq_event_i == ACQ_EV_SIDE_CANDIDATE || acq_event_i == ACQ_EV_LINE_HELD);
   assign fll_expired = wait_q >= cfg_i.fll_timeout;
   assign pll_expired = !locked_seen_q && wait_q >= cfg_i.pll_timeout;
   assign dwell_held = state_q == SEQ_PLL && pll_locked_i && dwell_q >= cfg_i.lock_dwell;
@@ -152,6 +158,9 @@ module mbt_sequencer
       dwell_q       <= '0;
       locked_seen_q <= 1'b0;
       updated_q     <= 1'b0;
+    end else if (verify_restart) begin
+      wait_q  <= '0;
+      block_q <= '0;
     end else begin
       if (state_q == SEQ_VERIFY && loop_strobe_i) begin
         block_q <= block_q + BLOCK_W'(1);
@@ -278,7 +287,7 @@ module mbt_sequencer
     end else begin
       cfg_prev_q <= cfg_i;
 
-      if (state_q != SEQ_VERIFY || cfg_changed) begin
+      if (state_q != SEQ_VERIFY || verify_restart || cfg_changed) begin
         verify_samples_q <= '0;
       end else begin
         verify_samples_q <= verify_samples_q + WATCH_W'(loop_strobe_i);

@@ -34,30 +34,39 @@ module mbt_frontend
   // Input registers
   // ---------------------------------------------------------------------------
   logic                       adc_valid_q;
-  adc_sample_t [CHANNELS-1:0] sample_q    [SAMPLE_DELAY];
+  adc_sample_t [CHANNELS-1:0] sample_q    [SAMPLE_DELAY-1];
   nco_cmd_t                   nco_cmd_q;
+
+  // The last delay stage is doubled, one copy for the in-phase products and
+  // one for the quadrature, to halve the load on each bit.
+  (* keep *)adc_sample_t [CHANNELS-1:0] sample_i_q;
+  (* keep *)adc_sample_t [CHANNELS-1:0] sample_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adc_valid_q <= 1'b0;
       nco_cmd_q   <= '0;
-      for (int i = 0; i < SAMPLE_DELAY; i++) sample_q[i] <= '0;
+      for (int i = 0; i < SAMPLE_DELAY - 1; i++) sample_q[i] <= '0;
+      sample_i_q <= '0;
+      sample_q_q <= '0;
     end else begin
       adc_valid_q <= adc_valid_i;
       nco_cmd_q   <= nco_cmd_i;
       for (int c = 0; c < CHANNELS; c++) sample_q[0][c] <= adc_data_i[c][ADC_WORD_W-1-:ADC_W];
-      for (int i = 1; i < SAMPLE_DELAY; i++) sample_q[i] <= sample_q[i-1];
+      for (int i = 1; i < SAMPLE_DELAY - 1; i++) sample_q[i] <= sample_q[i-1];
+      sample_i_q <= sample_q[SAMPLE_DELAY-2];
+      sample_q_q <= sample_q[SAMPLE_DELAY-2];
     end
   end
 
   // ---------------------------------------------------------------------------
   // NCO and sine unit
   // ---------------------------------------------------------------------------
-  logic                      theta_valid;
-  logic        [PHASE_W-1:0] theta;
-  logic                      wave_valid;
-  logic signed [ SINE_W-1:0] wave_cos;
-  logic signed [ SINE_W-1:0] wave_nsin;
+  logic                            theta_valid;
+  logic [ PHASE_W-1:0]             theta;
+  logic                            wave_valid;
+  logic [CHANNELS-1:0][SINE_W-1:0] wave_cos;
+  logic [CHANNELS-1:0][SINE_W-1:0] wave_nsin;
 
   mbt_nco u_nco (
       .clk_i        (clk_i),
@@ -72,7 +81,9 @@ module mbt_frontend
       .status_o     (nco_status_o)
   );
 
-  mbt_sincos u_sincos (
+  mbt_sincos #(
+      .COPIES(CHANNELS)
+  ) u_sincos (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(theta_valid),
@@ -104,16 +115,17 @@ module mbt_frontend
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_mixer
     mbt_mixer u_mixer (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (wave_valid),
-        .sample_i(sample_q[SAMPLE_DELAY-1][c]),
-        .cos_i   (wave_cos),
-        .nsin_i  (wave_nsin),
-        .valid_o (mix_valid[c]),
-        .i_o     (mix_data[2*c]),
-        .q_o     (mix_data[2*c+1]),
-        .sat_o   (mix_sat[c])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .valid_i   (wave_valid),
+        .sample_i_i(sample_i_q[c]),
+        .sample_q_i(sample_q_q[c]),
+        .cos_i     (wave_cos[c]),
+        .nsin_i    (wave_nsin[c]),
+        .valid_o   (mix_valid[c]),
+        .i_o       (mix_data[2*c]),
+        .q_o       (mix_data[2*c+1]),
+        .sat_o     (mix_sat[c])
     );
   end
 
@@ -126,25 +138,37 @@ module mbt_frontend
   logic [CIC_RATIO_W-1:0] count_q;
   logic [CIC_RATIO_W-1:0] count_base;
   logic                   take;
-  logic [TOKEN_DEPTH-1:0] valid_pos_q;
-  logic [TOKEN_DEPTH-1:0] flush_pos_q;
   logic [ TAKE_DEPTH-1:0] take_pos_q;
 
+  // The CIC settings change only together with a flush, which reaches the
+  // integrators many clocks later, so they are registered once here.
+  logic [CIC_RATIO_W-1:0] cic_ratio_q;
+  logic [CIC_SHIFT_W-1:0] cic_shift_q;
+  logic [     GAIN_W-1:0] cic_gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cic_ratio_q <= '0;
+      cic_shift_q <= '0;
+      cic_gain_q  <= '0;
+    end else begin
+      cic_ratio_q <= cfg_i.cic_ratio;
+      cic_shift_q <= cfg_i.cic_shift;
+      cic_gain_q  <= cfg_i.cic_gain;
+    end
+  end
+
   assign count_base = flush_delay_q[FLUSH_DELAY-1] ? '0 : count_q;
-  assign take       = mix_valid[0] & (count_base == cfg_i.cic_ratio - 1'b1);
+  assign take       = mix_valid[0] & (count_base == cic_ratio_q - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_delay_q <= '0;
       count_q       <= '0;
-      valid_pos_q   <= '0;
-      flush_pos_q   <= '0;
       take_pos_q    <= '0;
     end else begin
       flush_delay_q <= {flush_delay_q[FLUSH_DELAY-2:0], flush_i};
       count_q       <= take ? '0 : count_base + CIC_RATIO_W'(mix_valid[0]);
-      valid_pos_q   <= {valid_pos_q[TOKEN_DEPTH-2:0], mix_valid[0]};
-      flush_pos_q   <= {flush_pos_q[TOKEN_DEPTH-2:0], flush_delay_q[FLUSH_DELAY-1]};
       take_pos_q    <= {take_pos_q[TAKE_DEPTH-2:0], take};
     end
   end
@@ -155,14 +179,32 @@ module mbt_frontend
   logic [LANES-1:0][33:0] integrated;
 
   for (genvar l = 0; l < LANES; l++) begin : g_integrator
+    // Every lane has its own copy of the tokens, because one token bit
+    // selects a whole chunk of every stage.
+    (* keep *)logic [TOKEN_DEPTH-1:0] valid_pos_q;
+    (* keep *)logic [TOKEN_DEPTH-1:0] flush_pos_q;
+    (* keep *)logic [            7:6] take_lane_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_pos_q <= '0;
+        flush_pos_q <= '0;
+        take_lane_q <= '0;
+      end else begin
+        valid_pos_q <= {valid_pos_q[TOKEN_DEPTH-2:0], mix_valid[0]};
+        flush_pos_q <= {flush_pos_q[TOKEN_DEPTH-2:0], flush_delay_q[FLUSH_DELAY-1]};
+        take_lane_q <= take_pos_q[6:5];
+      end
+    end
+
     mbt_cic_integrator u_integrator (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .data_i (mix_data[l]),
-        .shift_i(cfg_i.cic_shift),
+        .shift_i(cic_shift_q),
         .valid_i(valid_pos_q),
         .flush_i(flush_pos_q),
-        .take_i (take_pos_q[7:6]),
+        .take_i (take_lane_q),
         .value_o(integrated[l])
     );
   end
@@ -178,7 +220,7 @@ module mbt_frontend
       .flush_i   (flush_i),
       .start_i   (take_pos_q[8]),
       .value_i   (integrated),
-      .gain_i    (cfg_i.cic_gain),
+      .gain_i    (cic_gain_q),
       .lane_o    (lane_o),
       .sat_comb_o(sat_comb),
       .sat_gain_o(sat_gain)

@@ -5,7 +5,8 @@ module mbt_mixer
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     valid_i,
-    input  adc_sample_t              sample_i,
+    input  adc_sample_t              sample_i_i,
+    input  adc_sample_t              sample_q_i,
     input  logic signed [SINE_W-1:0] cos_i,
     input  logic signed [SINE_W-1:0] nsin_i,
     output logic                     valid_o,
@@ -21,7 +22,7 @@ module mbt_mixer
   localparam int unsigned PRODUCT_W = ADC_W + SINE_W;
   localparam int unsigned DROP = PRODUCT_W - MIX_W - 1;
 
-  // Two partial products per output, each a 14 x 9 multiply
+  // Two partial products per output, split at bit 9 of the sine
   logic signed [PART_W-1:0] i_hi_q;
   logic signed [PART_W-1:0] i_lo_q;
   logic signed [PART_W-1:0] q_hi_q;
@@ -37,10 +38,10 @@ module mbt_mixer
       q_lo_q  <= '0;
     end else begin
       valid_q <= valid_i;
-      i_hi_q  <= sample_i * $signed(cos_i[SINE_W-1:SPLIT]);
-      i_lo_q  <= sample_i * $signed({1'b0, cos_i[SPLIT-1:0]});
-      q_hi_q  <= sample_i * $signed(nsin_i[SINE_W-1:SPLIT]);
-      q_lo_q  <= sample_i * $signed({1'b0, nsin_i[SPLIT-1:0]});
+      i_hi_q  <= sample_i_i * $signed(cos_i[SINE_W-1:SPLIT]);
+      i_lo_q  <= sample_i_i * $signed({1'b0, cos_i[SPLIT-1:0]});
+      q_hi_q  <= sample_q_i * $signed(nsin_i[SINE_W-1:SPLIT]);
+      q_lo_q  <= sample_q_i * $signed({1'b0, nsin_i[SPLIT-1:0]});
     end
   end
 
@@ -106,6 +107,7 @@ module mbt_mixer
   assign sat_o   = i_sat | q_sat;
 
   `MBT_ASSERT(lanes_aligned_a, i_valid == q_valid, clk_i, rst_ni)
+  `MBT_ASSERT(sample_copies_equal_a, valid_i |-> sample_i_i == sample_q_i, clk_i, rst_ni)
 `ifndef SYNTHESIS
   // Out of range after rounding, computed without the rounder
   localparam logic signed [PRODUCT_W-1:0] TOP = PRODUCT_W'((2 ** (MIX_W - 1) - 1) * 2 ** DROP

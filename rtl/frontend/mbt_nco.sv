@@ -383,17 +383,22 @@ module mbt_nco
   // Status
   // ---------------------------------------------------------------------------
   logic [2:0] clamp_late_q;
+  logic       out_of_reset_q;
 
+  // In the first clock after reset valid_i still holds the reset value of
+  // the input register, which is not a gap, so no pulse is taken from it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clamp_late_q <= '0;
-      status_o     <= '0;
+      clamp_late_q   <= '0;
+      out_of_reset_q <= 1'b0;
+      status_o       <= '0;
     end else begin
       clamp_late_q       <= {clamp_late_q[1:0], clamp_apply};
+      out_of_reset_q     <= 1'b1;
       status_o.freq      <= freq_aligned;
       status_o.rate      <= rate_aligned;
       status_o.clamp_hit <= clamp_late_q[2];
-      status_o.valid_gap <= ~valid_i;
+      status_o.valid_gap <= ~valid_i && out_of_reset_q;
     end
   end
 

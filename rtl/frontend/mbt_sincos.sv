@@ -7,15 +7,16 @@ module mbt_sincos
   import mbt_pkg::*;
 #(
     parameter int unsigned RESIDUAL_W = 11,
-    parameter int unsigned PHASE_IN_W = 2 + SINE_ADDR_W + RESIDUAL_W
+    parameter int unsigned PHASE_IN_W = 2 + SINE_ADDR_W + RESIDUAL_W,
+    parameter int unsigned COPIES = 1
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         valid_i,
-    input  logic        [PHASE_IN_W-1:0] phase_i,
-    output logic                         valid_o,
-    output logic signed [    SINE_W-1:0] cos_o,
-    output logic signed [    SINE_W-1:0] nsin_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              valid_i,
+    input  logic [PHASE_IN_W-1:0]             phase_i,
+    output logic                              valid_o,
+    output logic [    COPIES-1:0][SINE_W-1:0] cos_o,
+    output logic [    COPIES-1:0][SINE_W-1:0] nsin_o
 );
 
   `include "mbt_assert.svh"
@@ -26,7 +27,8 @@ module mbt_sincos
   localparam int unsigned SPLIT = 9;
   localparam int unsigned PART_HI_W = DELTA_W + TABLE_W - SPLIT + 1;
   localparam int unsigned PART_LO_W = DELTA_W + SPLIT + 1;
-  localparam int unsigned CORR_W = 14;
+  localparam int unsigned PART_SUM_W = PART_HI_W + 1;
+  localparam int unsigned CORR_W = DELTA_W + TABLE_W - 16;
   localparam int unsigned FRAC = 4;
   localparam int unsigned CORRECTED_W = SINE_W + FRAC;
 
@@ -124,8 +126,10 @@ module mbt_sincos
       sine_corr_q   <= '0;
       cosine_corr_q <= '0;
     end else begin
-      sine_corr_q <= CORR_W'((PART_LO_W'(sine_part_hi_q) + (sine_part_lo_q >>> SPLIT)) >>> 8);
-      cosine_corr_q <= CORR_W'((PART_LO_W'(cosine_part_hi_q) + (cosine_part_lo_q >>> SPLIT)) >>> 8);
+      sine_corr_q <= CORR_W'((PART_SUM_W'(sine_part_hi_q) + PART_SUM_W'(sine_part_lo_q >>> SPLIT))
+          >>> 8);
+      cosine_corr_q <= CORR_W'((PART_SUM_W'(cosine_part_hi_q)
+          + PART_SUM_W'(cosine_part_lo_q >>> SPLIT)) >>> 8);
     end
   end
 
@@ -176,14 +180,24 @@ module mbt_sincos
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cos_o  <= '0;
-      nsin_o <= '0;
-    end else begin
-      cos_o  <= cos_d;
-      nsin_o <= nsin_d;
+  // One output register per consumer, so that every bit drives a single
+  // multiplier. The copies are kept apart in synthesis.
+  for (genvar k = 0; k < COPIES; k++) begin : g_copy
+    (* keep *)logic signed [SINE_W-1:0] cos_q;
+    (* keep *)logic signed [SINE_W-1:0] nsin_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cos_q  <= '0;
+        nsin_q <= '0;
+      end else begin
+        cos_q  <= cos_d;
+        nsin_q <= nsin_d;
+      end
     end
+
+    assign cos_o[k]  = cos_q;
+    assign nsin_o[k] = nsin_q;
   end
 
   // ---------------------------------------------------------------------------
