@@ -1,0 +1,3 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/acq/acq.f
+tb_acq.sv

@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+"""Stimulus and settings for the acquisition bench."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
+from mbt_model import acq  # noqa: E402
+
+DECIMATION = 4800
+LOOP_RATE = acq.ADC_RATE / DECIMATION
+BIN_HZ = LOOP_RATE / acq.POINTS
+NOISE_SIGMA = 65536.0
+CENTRE_HZ = 70e6
+
+BASE = {
+    "ratio": DECIMATION,
+    "bin_freq": acq.bin_freq_word(DECIMATION),
+    "step_bins": 780,
+    "span_steps": 2,
+    "narrow_steps": 1,
+    "search_rate": 0,
+    "n_spectra_m1": 0,
+    "n_verify_m1": 0,
+    "window_half": 1,
+    "inband_lo": 112,
+    "inband_hi": 911,
+    "settle": 16,
+    "cand_thresh": 0x0452,
+    "verify_thresh": 0x0452,
+    "verify_window": 4,
+    "excl_bins": 8,
+    "excl_sweeps": 2,
+    "sideband_steps": 0,
+    "centre": acq.hz_to_freq_word(CENTRE_HZ),
+    "trial_sets": 400_000,
+    "trace_sets": 1,
+    "trials": 1,
+}
+
+
+def span_limits(cfg, steps):
+    """Lowest and highest line offset in bins that some step can see."""
+    m = cfg["window_half"]
+    low = -steps * cfg["step_bins"] - (acq.DC_BIN - cfg["inband_lo"] - m)
+    high = steps * cfg["step_bins"] + (cfg["inband_hi"] - m - acq.DC_BIN)
+    return low, high
+
+
+def trial_line(seed, offset_bins, cn0, rate_hz=0.0, phase=0.0, hump=None, cancel_at=-1,
+               restart_at=-1, narrow=0, centre_hz=CENTRE_HZ, loop_rate=LOOP_RATE):
+    bin_hz = loop_rate / acq.POINTS
+    amplitude = NOISE_SIGMA * np.sqrt(2.0 * 10.0 ** (cn0 / 10.0) / loop_rate)
+    freq = acq.hz_to_freq_word(centre_hz + offset_bins * bin_hz)
+    rate = acq.rate_word(rate_hz)
+    phase_word = int(phase * 2**64) % 2**64
+    phase_word -= 2**64 if phase_word >= 2**63 else 0
+    hump_offset, hump_gain = 0, 0.0
+    if hump is not None:
+        hump_offset = acq.hz_to_freq_word(hump["offset_bins"] * bin_hz)
+        hump_gain = NOISE_SIGMA * np.sqrt(2.0 * 10.0 ** (hump["cn0"] / 10.0) / loop_rate)
+    return (f"{seed} {freq} {rate} {phase_word} {hump_offset} {cancel_at} {restart_at} {narrow} "
+            f"{amplitude:.6f} {NOISE_SIGMA:.6f} {hump_gain:.6f}")
+
+
+def hump_waveform(width_hz, generator, length=1 << 16):
+    """Periodic complex noise of unit power, flat over width_hz around 0."""
+    freqs = np.fft.fftfreq(length, 1.0 / LOOP_RATE)
+    shape = (np.abs(freqs) <= width_hz / 2).astype(float)
+    spectrum = shape * (generator.standard_normal(length) + 1j * generator.standard_normal(length))
+    wave = np.fft.ifft(spectrum)
+    return wave / np.sqrt(np.mean(np.abs(wave) ** 2))
+
+
+def build(test, seed):
+    cfg = dict(BASE)
+    rng = np.random.default_rng(seed)
+    trials = []
+    expect = {"test": test, "bin_hz": BIN_HZ, "replay": True, "trials": []}
+
+    if test == "fft_numpy":
+        vectors = []
+        n = np.arange(acq.POINTS)
+        cases = [(30000, 1000, 37.3), (131071, 0, 100.0), (100, 50, -3.5), (5000, 20000, 250.25),
+                 (0, 30000, 0.0), (131071, 131071, 7.0), (1, 0, 0.0), (65536, 0, 512.0)]
+        for amplitude, noise, cycles in cases:
+            x = amplitude * np.exp(2j * np.pi * (cycles * n / acq.POINTS + rng.uniform()))
+            x = x + noise * (rng.standard_normal(acq.POINTS) + 1j * rng.standard_normal(acq.POINTS))
+            re = np.clip(np.round(x.real), acq.SAMPLE_MIN, acq.SAMPLE_MAX).astype(np.int64)
+            im = np.clip(np.round(x.imag), acq.SAMPLE_MIN, acq.SAMPLE_MAX).astype(np.int64)
+            vectors.append((re, im))
+        cfg["trials"] = 0
+        return cfg, [], expect, vectors
+
+    low, high = span_limits(cfg, cfg["span_steps"])
+    if test == "found_half_bin":
+        trials.append(trial_line(seed, 300.37, 50.0, phase=rng.uniform()))
+        expect["trials"].append({"offset_bins": 300.37})
+    elif test == "between_steps":
+        offset = 1.5 * cfg["step_bins"]
+        trials.append(trial_line(seed, offset, 45.0, phase=rng.uniform()))
+        expect["trials"].append({"offset_bins": offset})
+    elif test == "span_edge":
+        trials.append(trial_line(seed, high - 0.25, 45.0, phase=rng.uniform()))
+        trials.append(trial_line(seed + 1, low + 0.25, 45.0, phase=rng.uniform()))
+        expect["trials"] += [{"offset_bins": high - 0.25}, {"offset_bins": low + 0.25}]
+    elif test == "doppler_ramp":
+        true_rate = 5000.0
+        cfg["search_rate"] = acq.rate_word(0.99 * true_rate)
+        trials.append(trial_line(seed, -905.6, 45.0, rate_hz=true_rate, phase=rng.uniform()))
+        expect["trials"].append({"offset_bins": -905.6, "rate_hz": true_rate})
+    elif test == "hump":
+        cfg["excl_bins"] = 60
+        cfg["excl_sweeps"] = 3
+        cfg["verify_window"] = 1
+        cfg["cand_thresh"] = 0x0396
+        cfg["verify_thresh"] = 0x0396
+        hump = {"offset_bins": -150.0, "cn0": 58.0, "width_hz": 10000.0}
+        wave = hump_waveform(hump["width_hz"], rng)
+        trials.append(trial_line(seed, 120.2, 42.0, phase=rng.uniform(), hump=hump))
+        expect["trials"].append({"offset_bins": 120.2, "hump": hump})
+        expect["hump_wave"] = wave
+    elif test == "cancel_mid_fft":
+        cancel_at = 1 + cfg["settle"] + acq.POINTS + 3000
+        trials.append(trial_line(seed, 410.8, 50.0, phase=rng.uniform(), cancel_at=cancel_at,
+                                 restart_at=cancel_at + 500))
+        expect["trials"].append({"offset_bins": 410.8, "cancel_at": cancel_at,
+                                 "restart_at": cancel_at + 500})
+    elif test in ("stat40", "stat40_1m"):
+        loop_rate = LOOP_RATE
+        if test == "stat40_1m":
+            loop_rate = 1e6
+            cfg["ratio"] = 600
+            cfg["bin_freq"] = acq.bin_freq_word(600)
+            cfg["n_spectra_m1"] = 7
+            cfg["n_verify_m1"] = 7
+            cfg["cand_thresh"] = 0x0300
+            cfg["verify_thresh"] = 0x0300
+            cfg["trial_sets"] = 2_000_000
+        cfg["trace_sets"] = 0
+        expect["replay"] = False
+        expect["bin_hz"] = loop_rate / acq.POINTS
+        for index in range(100):
+            offset = rng.uniform(low + 0.5, high - 0.5)
+            trials.append(trial_line(seed * 1000 + index, offset, 40.0, phase=rng.uniform(),
+                                     loop_rate=loop_rate))
+            expect["trials"].append({"offset_bins": offset})
+        expect["required"] = 95
+    elif test == "average4":
+        cfg["n_spectra_m1"] = 3
+        cfg["n_verify_m1"] = 3
+        trials.append(trial_line(seed, -77.7, 40.0, phase=rng.uniform()))
+        expect["trials"].append({"offset_bins": -77.7})
+    elif test == "sideband":
+        cfg["sideband_steps"] = 1
+        hump = {"offset_bins": 102.0 - 614.0, "cn0": 50.0}
+        expect["hump_wave"] = np.ones(1, dtype=complex)
+        trials.append(trial_line(seed, 614.0, 60.0, phase=rng.uniform(), hump=hump))
+        expect["trials"].append({"offset_bins": 614.0, "hump": hump})
+    elif test == "narrow":
+        rate = acq.rate_word(2000.0)
+        nco_hz = CENTRE_HZ + 3000.0
+        cfg["nco_freq"] = acq.hz_to_freq_word(nco_hz)
+        cfg["nco_rate"] = rate
+        trials.append(trial_line(seed, -830.4, 45.0, rate_hz=2000.0, phase=rng.uniform(),
+                                 narrow=1, centre_hz=nco_hz))
+        expect["trials"].append({"offset_bins": -830.4, "narrow": 1})
+    else:
+        raise SystemExit(f"unknown test {test}")
+    cfg["trials"] = len(trials)
+    return cfg, trials, expect, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    opts = parser.parse_args()
+    out = Path(opts.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    cfg, trials, expect, vectors = build(opts.test, opts.seed)
+    wave = expect.pop("hump_wave", None)
+    if wave is not None:
+        with open(out / "hump.txt", "w", encoding="ascii") as handle:
+            for value in wave:
+                handle.write(f"{value.real:.9f} {value.imag:.9f}\n")
+    if vectors is not None:
+        cfg["fft_vectors"] = len(vectors)
+        with open(out / "fft_in.txt", "w", encoding="ascii") as handle:
+            for re, im in vectors:
+                for a, b in zip(re, im):
+                    handle.write(f"{a} {b}\n")
+        np.savez(out / "fft_in.npz", re=np.array([v[0] for v in vectors]),
+                 im=np.array([v[1] for v in vectors]))
+    with open(out / "settings.txt", "w", encoding="ascii") as handle:
+        for key, value in cfg.items():
+            handle.write(f"{key} {value}\n")
+    with open(out / "trials.txt", "w", encoding="ascii") as handle:
+        for line in trials:
+            handle.write(line + "\n")
+    expect["cfg"] = cfg
+    (out / "expect.json").write_text(json.dumps(expect, indent=1))
+    print(f"{opts.test}: {len(trials)} trials, loop rate {LOOP_RATE:.0f} SPS, bin {BIN_HZ:.3f} Hz")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
