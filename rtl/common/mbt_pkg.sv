@@ -345,7 +345,8 @@ package mbt_pkg;
     logic [15:0] fll_timeout;     // tracking updates
     logic [15:0] pll_timeout;
     logic [15:0] lock_dwell;      // tracking updates in PLL lock that clear the budget
-    logic [7:0]  recovery_budget; // PLL-to-FLL returns before SEARCH
+    logic [7:0]  recovery_budget; // HOLDOVER entries and PLL-to-FLL returns before REACQUIRE
+    logic [7:0]  reacq_limit;     // failed narrow searches before SEARCH
   } seq_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,3 @@
+mbt_integrate_dump.sv
+mbt_log_db.sv
+mbt_meas.sv
