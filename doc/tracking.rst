@@ -675,6 +675,7 @@ reset_gain_i       in     logic               pulse, G = gain_init
 set_i              in     loop_set_t          from the decimation chain
 sum_i              in     coh_sum_t           detector input
 set_o              out    loop_set_t          scaled set, ``AGC_LATENCY`` clocks after set_i
+set_gain_o         out    signed Q8.8         log2 gain applied to the set on set_o, held
 status_o           out    agc_status_t        gain_log2, frozen, gain_limit (pulse)
 =================  =====  ==================  =================================================
 

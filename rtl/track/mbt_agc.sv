@@ -9,15 +9,16 @@ module mbt_agc
   import mbt_pkg::*;
   import mbt_track_tables_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  agc_cfg_t    cfg_i,
-    input  logic        freeze_i,
-    input  logic        reset_gain_i,
-    input  loop_set_t   set_i,
-    input  coh_sum_t    sum_i,
-    output loop_set_t   set_o,
-    output agc_status_t status_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  agc_cfg_t                 cfg_i,
+    input  logic                     freeze_i,
+    input  logic                     reset_gain_i,
+    input  loop_set_t                set_i,
+    input  coh_sum_t                 sum_i,
+    output loop_set_t                set_o,
+    output logic signed [LOG2_W-1:0] set_gain_o,
+    output agc_status_t              status_o
 );
 
   `include "mbt_assert.svh"
@@ -311,6 +312,7 @@ module mbt_agc
       lane_start_q <= 1'b0;
       set_q        <= '0;
       set_o        <= '0;
+      set_gain_o   <= '0;
       mantissa_q   <= '0;
       right_q      <= '0;
       applied_q    <= '0;
@@ -342,6 +344,7 @@ module mbt_agc
           busy_q <= 1'b0;
           set_o <= set_q;
           set_o.valid <= 1'b1;
+          set_gain_o <= applied_q;
           if (round_lane_q[0]) begin
             set_o.ch[round_lane_q[LANE_W-1:1]].im <= rounded;
           end
