@@ -1,0 +1,320 @@
+"""Register map of mbt_top as data, with the commit checks."""
+
+from dataclasses import dataclass, field
+
+RESTART = "restart"
+LIVE = "live"
+
+ADDRESS_SPACE = 0x1000
+
+
+@dataclass(frozen=True)
+class Field:
+    name: str
+    lsb: int
+    width: int
+    reset: int = 0
+    klass: str = ""
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.lsb
+
+
+@dataclass
+class Register:
+    name: str
+    offset: int
+    access: str  # RO, RW, WO, W1C
+    fields: list = field(default_factory=list)
+    shadowed: bool = False
+
+    @property
+    def mask(self):
+        value = 0
+        for f in self.fields:
+            value |= f.mask
+        return value
+
+    @property
+    def reset(self):
+        value = 0
+        for f in self.fields:
+            value |= (f.reset << f.lsb) & f.mask
+        return value
+
+    @property
+    def restart(self):
+        return any(f.klass == RESTART for f in self.fields)
+
+    def field(self, name):
+        for f in self.fields:
+            if f.name == name:
+                return f
+        raise KeyError(f"{self.name} has no field {name}")
+
+
+def _reg(name, offset, access, fields, shadowed=False):
+    return Register(name, offset, access, [Field(*f) for f in fields], shadowed)
+
+
+def _config(name, offset, fields, klass):
+    return _reg(name, offset, "RW", [f + (klass,) for f in fields], shadowed=True)
+
+
+# FIR reset: a pure delay through coefficient 31
+FIR_UNITY = 0x1FFFF
+FIR_CENTRE = 31
+
+FLAG_BITS = {
+    "SAT_MIXER": 0,
+    "SAT_CIC_COMB": 1,
+    "SAT_CIC_GAIN": 2,
+    "SAT_COMP_FIR": 3,
+    "SAT_HALFBAND1": 4,
+    "SAT_HALFBAND": 5,
+    "SAT_PROG_FIR": 6,
+    "SAT_AGC": 7,
+    "VALID_GAP": 8,
+    "CLAMP_HIT": 9,
+    "COMMIT_REFUSED": 10,
+    "INTEGRATOR_SAT": 11,
+    "PPS": 12,
+}
+
+STATES = {
+    "IDLE": 0,
+    "SEARCH": 1,
+    "VERIFY": 2,
+    "FLL": 3,
+    "PLL": 4,
+    "HOLDOVER": 5,
+    "REACQUIRE": 6,
+}
+STATE_NAMES = {value: name for name, value in STATES.items()}
+
+CHECK_BITS = {"RATIO": 0, "DECIM": 1, "HB": 2, "LOOP_RATE": 3, "BAND": 4, "LIMITS": 5}
+
+
+def _build():
+    regs = [
+        _reg("ID", 0x000, "RO", [("ID", 0, 32, 0x4D425452)]),
+        _reg("VERSION", 0x004, "RO", [("VERSION", 0, 32, 0x00010000)]),
+        _reg("CONTROL", 0x008, "RW", [("ENABLE", 0, 1)]),
+        _reg("COMMIT", 0x00C, "WO", [("GO", 0, 1), ("RESTART", 1, 1)]),
+        _reg(
+            "STATUS",
+            0x010,
+            "RO",
+            [
+                ("STATE", 0, 3),
+                ("OWNER", 4, 2),
+                ("FLL_CONVERGED", 8, 1),
+                ("HANDOVER_DONE", 9, 1),
+                ("PLL_LOCKED", 10, 1),
+                ("AGC_FROZEN", 11, 1, 1),
+                ("ACQ_BUSY", 12, 1),
+                ("ACQ_VERIFYING", 13, 1),
+                ("LIVE_PENDING", 16, 1),
+                ("RECOVERY_COUNT", 24, 8),
+            ],
+        ),
+        _reg("FLAGS", 0x014, "W1C", [(name, bit, 1) for name, bit in FLAG_BITS.items()]),
+        _reg("AGC_STATUS", 0x018, "RO", [("GAIN_LOG2", 0, 16)]),
+        _reg("TRK_STATUS", 0x01C, "RO", [("LOCK_METRIC", 0, 16), ("PHASE_ERROR", 16, 16)]),
+        _reg("NCO_FREQ_LO", 0x020, "RO", [("FREQ_LO", 0, 32)]),
+        _reg("NCO_FREQ_HI", 0x024, "RO", [("FREQ_HI", 0, 32)]),
+        _reg("NCO_RATE", 0x028, "RO", [("RATE", 0, 32)]),
+        _reg("ACQ_FREQ_LO", 0x030, "RO", [("FREQ_LO", 0, 32)]),
+        _reg("ACQ_FREQ_HI", 0x034, "RO", [("FREQ_HI", 0, 32)]),
+        _reg("ACQ_PEAK", 0x038, "RO", [("PEAK_BIN", 0, 10), ("EVENT", 12, 3), ("FRAC_BIN", 16, 16)]),
+        _reg("ACQ_METRIC", 0x03C, "RO", [("PEAK_LOG2", 0, 16), ("SWEEP_COUNT", 16, 16)]),
+        _reg("SHADOW_CHECK", 0x040, "RO", [("FAIL", 0, 6)]),
+        _reg("ACQ_OFFSET", 0x044, "RO", [("LINE_OFFSET", 0, 32)]),
+        # front end
+        _config("FE_CIC", 0x100, [("CIC_RATIO", 0, 10, 0x04B), ("CIC_SHIFT", 16, 6, 0x12)], RESTART),
+        _config("FE_CIC_GAIN", 0x104, [("CIC_GAIN", 0, 18, 0x39EAB)], RESTART),
+        _config("FE_PHASE", 0x108, [("PHASE_WORD", 0, 24, 0)], LIVE),
+        _config("FE_FMIN_LO", 0x110, [("LIMIT_LO_LO", 0, 32, 0x00000000)], LIVE),
+        _config("FE_FMIN_HI", 0x114, [("LIMIT_LO_HI", 0, 32, 0x80000000)], LIVE),
+        _config("FE_FMAX_LO", 0x118, [("LIMIT_HI_LO", 0, 32, 0xFFFFFFFF)], LIVE),
+        _config("FE_FMAX_HI", 0x11C, [("LIMIT_HI_HI", 0, 32, 0x7FFFFFFF)], LIVE),
+        # decimation chain
+        _config("DEC_CFG", 0x120, [("HB_COUNT", 0, 3, 2), ("FIR_DECIM", 8, 4, 1)], RESTART),
+        # tracking and AGC
+        _config(
+            "TRK_SUM",
+            0x140,
+            [
+                ("FLL_SUM_LOG2", 0, 4, 0),
+                ("PLL_SUM_LOG2", 8, 4, 0),
+                ("PLL_THIRD_ORDER", 16, 1, 0),
+                ("LOCK_AVG_SHIFT", 20, 4, 0),
+                ("FLL_AVG_SHIFT", 24, 4, 0),
+            ],
+            LIVE,
+        ),
+        _config("TRK_FLL_C1", 0x144, [("FLL_C1", 0, 32, 0)], LIVE),
+        _config("TRK_FLL_C2", 0x148, [("FLL_C2", 0, 32, 0)], LIVE),
+        _config("TRK_PLL_C1", 0x14C, [("PLL_C1", 0, 32, 0)], LIVE),
+        _config("TRK_PLL_C2", 0x150, [("PLL_C2", 0, 32, 0)], LIVE),
+        _config("TRK_PLL_C3", 0x154, [("PLL_C3", 0, 32, 0)], LIVE),
+        _config("TRK_HANDOVER", 0x158, [("HANDOVER_UPDATES", 0, 16, 0)], LIVE),
+        _config(
+            "TRK_FLL_CONV", 0x15C, [("FLL_CONV_THRESH", 0, 16, 0), ("FLL_CONV_DWELL", 16, 16, 0)], LIVE
+        ),
+        _config("TRK_LOCK", 0x160, [("LOCK_THRESH", 0, 16, 0), ("UNLOCK_THRESH", 16, 16, 0)], LIVE),
+        _config("AGC_TARGET", 0x180, [("TARGET", 0, 16, 0), ("LOOP_SHIFT", 16, 4, 0)], LIVE),
+        _config("AGC_GAIN_CFG", 0x184, [("GAIN_INIT", 0, 16, 0), ("GAIN_MAX", 16, 16, 0)], LIVE),
+        # acquisition
+        _config("ACQ_BIN_FREQ", 0x1A0, [("BIN_FREQ", 0, 32, 0x1B4E81B5)], RESTART),
+        _config(
+            "ACQ_STEP",
+            0x1A4,
+            [("STEP_BINS", 0, 10, 0), ("EXCL_BINS", 16, 8, 0), ("EXCL_SWEEPS", 24, 8, 0)],
+            RESTART,
+        ),
+        _config(
+            "ACQ_SPAN",
+            0x1A8,
+            [
+                ("SPAN_STEPS", 0, 8, 0),
+                ("NARROW_STEPS", 8, 8, 0),
+                ("N_SPECTRA_M1", 16, 8, 0),
+                ("N_VERIFY_M1", 24, 8, 0),
+            ],
+            RESTART,
+        ),
+        _config("ACQ_RATE", 0x1AC, [("SEARCH_RATE", 0, 32, 0)], RESTART),
+        _config(
+            "ACQ_BAND",
+            0x1B0,
+            [("INBAND_LO", 0, 10, 0x000), ("INBAND_HI", 16, 10, 0x3FF), ("WINDOW_HALF", 28, 2, 0)],
+            RESTART,
+        ),
+        _config(
+            "ACQ_SETTLE",
+            0x1B4,
+            [("SETTLE", 0, 16, 0), ("VERIFY_WINDOW", 16, 8, 0), ("SIDEBAND_STEPS", 24, 8, 0)],
+            RESTART,
+        ),
+        _config(
+            "ACQ_THRESH", 0x1B8, [("CAND_THRESH", 0, 16, 0), ("VERIFY_THRESH", 16, 16, 0)], RESTART
+        ),
+        # sequencer
+        _config("SEQ_NOMINAL_LO", 0x1E0, [("NOMINAL_LO", 0, 32, 0)], LIVE),
+        _config("SEQ_NOMINAL_HI", 0x1E4, [("NOMINAL_HI", 0, 32, 0)], LIVE),
+        _config("SEQ_NOMINAL_RATE", 0x1E8, [("NOMINAL_RATE", 0, 32, 0)], LIVE),
+        _config(
+            "SEQ_TIMEOUT", 0x1EC, [("VERIFY_TIMEOUT", 0, 16, 0x0010), ("FLL_TIMEOUT", 16, 16, 0x0400)], LIVE
+        ),
+        _config("SEQ_PLL", 0x1F0, [("PLL_TIMEOUT", 0, 16, 0x0400), ("LOCK_DWELL", 16, 16, 0x0400)], LIVE),
+        _config("SEQ_RECOVERY", 0x1F4, [("RECOVERY_BUDGET", 0, 8, 0x04)], LIVE),
+    ]
+    for k in range(63):
+        reset = FIR_UNITY if k == FIR_CENTRE else 0
+        regs.append(_config(f"DEC_COEF{k}", 0x200 + 4 * k, [("FIR_COEF", 0, 18, reset)], RESTART))
+    return regs
+
+
+REGISTERS = _build()
+BY_NAME = {r.name: r for r in REGISTERS}
+BY_OFFSET = {r.offset: r for r in REGISTERS}
+
+
+def addr(name):
+    return BY_NAME[name].offset
+
+
+def is_mapped(offset):
+    return (offset & ~3) in BY_OFFSET
+
+
+def unmapped_offsets():
+    """Every word offset of the 12-bit space that no register holds."""
+    return [a for a in range(0, ADDRESS_SPACE, 4) if a not in BY_OFFSET]
+
+
+def reset_values():
+    """Reset value of every register, by name (shadow and active sets alike)."""
+    return {r.name: r.reset for r in REGISTERS}
+
+
+def pack(name, **fields):
+    """Register value from field values; unnamed fields keep their reset value."""
+    reg = BY_NAME[name]
+    value = reg.reset
+    for key, v in fields.items():
+        f = reg.field(key)
+        value = (value & ~f.mask) | ((int(v) << f.lsb) & f.mask)
+    return value
+
+
+def unpack(name, value):
+    reg = BY_NAME[name]
+    return {f.name: (value & f.mask) >> f.lsb for f in reg.fields}
+
+
+def merge_strobes(old, data, strb):
+    """Value after a write with byte strobes."""
+    value = old
+    for b in range(4):
+        if strb >> b & 1:
+            mask = 0xFF << (8 * b)
+            value = (value & ~mask) | (data & mask)
+    return value
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def wide(values, lo, hi):
+    """Signed 64-bit value from a _LO and _HI register pair."""
+    return to_signed((values[hi] << 32) | values[lo], 64)
+
+
+def shadow_check(values):
+    """SHADOW_CHECK bits for a shadow set given as register values by name.
+
+    Follows the commit-check table: ratio, decimation, halfband count, loop
+    rate, in-band range against the step and window, and tracking limits.
+    """
+    fe = unpack("FE_CIC", values["FE_CIC"])
+    dec = unpack("DEC_CFG", values["DEC_CFG"])
+    band = unpack("ACQ_BAND", values["ACQ_BAND"])
+    r = fe["CIC_RATIO"]
+    h = dec["HB_COUNT"]
+    d = dec["FIR_DECIM"]
+    m = band["WINDOW_HALF"]
+    fail = 0
+    if not 16 <= r <= 1000:
+        fail |= 1 << CHECK_BITS["RATIO"]
+    if not 1 <= d <= 8:
+        fail |= 1 << CHECK_BITS["DECIM"]
+    if not h <= 6:
+        fail |= 1 << CHECK_BITS["HB"]
+    if not 600 <= r * 2 * (1 << h) * d <= 120_000:
+        fail |= 1 << CHECK_BITS["LOOP_RATE"]
+    step = unpack("ACQ_STEP", values["ACQ_STEP"])["STEP_BINS"]
+    k = band["INBAND_HI"] - band["INBAND_LO"] - 2 * m
+    band_ok = k >= 1 and step <= k and band["INBAND_LO"] >= m and band["INBAND_HI"] + m <= 1023
+    if not band_ok:
+        fail |= 1 << CHECK_BITS["BAND"]
+    fmin = wide(values, "FE_FMIN_LO", "FE_FMIN_HI")
+    fmax = wide(values, "FE_FMAX_LO", "FE_FMAX_HI")
+    if not fmin < fmax:
+        fail |= 1 << CHECK_BITS["LIMITS"]
+    return fail
+
+
+def bin_freq(ratio, hb_count, fir_decim):
+    """BIN_FREQ for a chain setting, as the host writes it."""
+    return int(round(2.0**38 / (ratio * 2 * (1 << hb_count) * fir_decim)))
+
+
+def loop_rate(values):
+    fe = unpack("FE_CIC", values["FE_CIC"])
+    dec = unpack("DEC_CFG", values["DEC_CFG"])
+    return 600e6 / (fe["CIC_RATIO"] * 2 * (1 << dec["HB_COUNT"]) * dec["FIR_DECIM"])

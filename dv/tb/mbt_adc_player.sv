@@ -1,0 +1,131 @@
+// ADC model: plays IF sample sets from a file
+module mbt_adc_player #(
+    parameter int unsigned CHANNELS = 4,
+    parameter int unsigned WORD_W   = 16
+) (
+    input  logic                            clk_i,
+    output logic                            adc_valid_o,
+    output logic [CHANNELS-1:0][WORD_W-1:0] adc_data_o
+);
+
+  typedef logic [CHANNELS-1:0][WORD_W-1:0] sample_set_t;
+
+  sample_set_t samples[$];
+
+  // Settings
+  bit running = 1'b0;
+  bit wrap = 1'b1;
+  int unsigned gap_per_mille = 0;
+  int unsigned gap_max = 1;
+  bit garbage_in_gaps = 1'b1;
+
+  // Progress
+  longint unsigned played = 0;
+  longint unsigned gap_cycles = 0;
+  int unsigned position = 0;
+  bit finished = 1'b0;
+  int unsigned errors = 0;
+
+  int unsigned gap_left = 0;
+
+  initial begin
+    adc_valid_o = 1'b0;
+    adc_data_o  = '0;
+  end
+
+  // Each line holds one set as CHANNELS hex words, channel 0 first.
+  task automatic load(input string path);
+    int fd;
+    int count;
+    sample_set_t set;
+    logic [WORD_W-1:0] word;
+
+    samples.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      errors++;
+      $display("ERROR: adc: cannot open %s", path);
+      return;
+    end
+    forever begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        count = $fscanf(fd, "%h", word);
+        if (count != 1) break;
+        set[c] = word;
+      end
+      if (count != 1) break;
+      samples.push_back(set);
+    end
+    $fclose(fd);
+    position = 0;
+    finished = 1'b0;
+    if (samples.size() == 0) begin
+      errors++;
+      $display("ERROR: adc: no samples in %s", path);
+    end else begin
+      $display("adc: %0d sample sets from %s", samples.size(), path);
+    end
+  endtask
+
+  task automatic start(input bit wrap_around = 1'b1);
+    wrap = wrap_around;
+    finished = 1'b0;
+    running = 1'b1;
+  endtask
+
+  task automatic stop();
+    running = 1'b0;
+  endtask
+
+  task automatic rewind();
+    position = 0;
+    finished = 1'b0;
+  endtask
+
+  // Random valid gaps, gap lengths 1 to length_max clocks
+  task automatic set_gaps(input int unsigned per_mille, input int unsigned length_max = 1);
+    gap_per_mille = per_mille;
+    gap_max = (length_max == 0) ? 1 : length_max;
+  endtask
+
+  // Forced gap of a number of clocks from the next edge on
+  task automatic pause(input int unsigned cycles);
+    gap_left = cycles;
+  endtask
+
+  task automatic wait_played(input longint unsigned count);
+    while (played < count) @(posedge clk_i);
+  endtask
+
+  function automatic sample_set_t random_set();
+    sample_set_t set;
+    for (int c = 0; c < CHANNELS; c++) set[c] = WORD_W'($urandom());
+    return set;
+  endfunction
+
+  // Data outside valid clocks is random so that a design that looks at it shows up.
+  always @(posedge clk_i) begin
+    if (running && !finished && samples.size() != 0 && gap_left == 0 &&
+        !(gap_per_mille != 0 && $urandom_range(
+            999, 0
+        ) < gap_per_mille)) begin
+      adc_valid_o <= 1'b1;
+      adc_data_o  <= samples[position];
+      played      <= played + 1;
+      if (position + 1 == samples.size()) begin
+        position = 0;
+        if (!wrap) finished = 1'b1;
+      end else begin
+        position = position + 1;
+      end
+    end else begin
+      adc_valid_o <= 1'b0;
+      if (garbage_in_gaps) adc_data_o <= random_set();
+      if (running) gap_cycles <= gap_cycles + 1;
+      if (gap_left != 0) gap_left = gap_left - 1;
+      else if (running && !finished && gap_per_mille != 0 && gap_max > 1)
+        gap_left = $urandom_range(gap_max - 1, 0);
+    end
+  end
+
+endmodule

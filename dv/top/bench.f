@@ -1,0 +1,7 @@
+-F ../../rtl/mbt.f
++incdir+.
+../tb/mbt_adc_player.sv
+../tb/mbt_apb_master.sv
+../tb/mbt_stream_sink.sv
+../tb/mbt_pps_source.sv
+tb_top.sv
