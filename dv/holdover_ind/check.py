@@ -1,0 +1,317 @@
+#!/usr/bin/env python3
+"""Replays the logged inputs through the model and checks the bench's results."""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
+from mbt_model import holdover_ind as model  # noqa: E402
+
+MAX_SHOWN = 10
+STATE_NAMES = ["ACQ", "FLL", "PLL", "HOLD", "REACQ"]
+
+
+class Failure(Exception):
+    pass
+
+
+class Report:
+    def __init__(self):
+        self.errors = 0
+        self.shown = 0
+
+    def fail(self, text):
+        self.errors += 1
+        if self.shown < MAX_SHOWN:
+            print("ERROR:", text)
+            self.shown += 1
+
+    def expect(self, condition, text):
+        if not condition:
+            self.fail(text)
+
+
+def rows(path):
+    if not path.exists():
+        raise Failure(f"missing {path.name}")
+    result = []
+    for line in path.read_text().splitlines():
+        if line.strip():
+            result.append(line.split())
+    return result
+
+
+def read_logs(out):
+    samples = []
+    transitions = []
+    for words in rows(out / "samples.txt"):
+        if words[0] == "#":
+            transitions.append((int(words[2]), int(words[3]), int(words[4])))
+            continue
+        samples.append({
+            "cycle": int(words[1]), "re": int(words[2]), "im": int(words[3]),
+            "freq": model.signed(int(words[4], 16), 64), "rate": int(words[5]),
+            "locked": words[6] == "1", "hold": words[7] == "1", "seed": words[8] == "1",
+            "state": int(words[9]),
+        })
+    ticks = [{"cycle": int(w[1]), "last": w[2] == "1", "interval_log2": int(w[3])}
+             for w in rows(out / "ticks.txt")]
+    results = [{"cycle": int(w[0]), "cn0": int(w[1]), "no_signal": w[2] == "1",
+                "sat": w[3] == "1", "hold": w[4] == "1"} for w in rows(out / "cn0.txt")]
+    updates = []
+    for w in rows(out / "updates.txt"):
+        names = ["qualified", "fresh", "seeded", "low", "loss", "recovered", "timeout", "loaded"]
+        update = {"cycle": int(w[0]), "freq": model.signed(int(w[1], 16), 64),
+                  "rate": int(w[2]), "sat": int(w[11]) > 0, "cn0": int(w[12]),
+                  "hold": w[13] == "1"}
+        update.update({name: w[3 + k] == "1" for k, name in enumerate(names)})
+        updates.append(update)
+    loads = [{"cycle": int(w[0]), "tick": int(w[1]), "freq": model.signed(int(w[2], 16), 64),
+              "rate": int(w[3])} for w in rows(out / "loads.txt")]
+    return samples, transitions, ticks, results, updates, loads
+
+
+def replay(settings, samples, ticks, results, report):
+    """Runs the model over the logged ticks; returns its results, updates and snapshots."""
+    estimator = model.Cn0Estimator()
+    holdover = model.Holdover(settings)
+    decim = settings["loop_decim"]
+    expected_results = []
+    expected_updates = []
+    interval_ends = []
+    snapshots = []
+    seed_next = False
+    for n, (sample, tick) in enumerate(zip(samples, ticks)):
+        snapshots.append((holdover.f, holdover.r_out, holdover.t_ref, holdover.fresh))
+        label = (n * decim) & model.TIME_MASK
+        out = estimator.step(sample["re"], sample["im"], settings["sub_log2"],
+                             settings["interval_log2"], settings["bw_db"])
+        report.expect(tick["last"] == out["last"], f"tick {n}: last {tick['last']}")
+        report.expect(tick["interval_log2"] == out["interval_log2"],
+                      f"tick {n}: interval_log2 {tick['interval_log2']}")
+        holdover.tick(label, sample["freq"], sample["rate"], sample["locked"])
+        if seed_next:
+            holdover.seed(sample["freq"], sample["rate"], label)
+        seed_next = sample["seed"]
+        if out["last"]:
+            index = len(expected_results)
+            hold = results[index]["hold"] if index < len(results) else sample["hold"]
+            holdover.count(out, hold)
+            expected_results.append(out)
+            expected_updates.append(holdover.end_interval(out["interval_log2"], label, out))
+            interval_ends.append(n)
+    return expected_results, expected_updates, interval_ends, snapshots
+
+
+def compare(expected_results, expected_updates, results, updates, report):
+    report.expect(len(results) == len(expected_results),
+                  f"{len(results)} C/N0 results, model {len(expected_results)}")
+    for k, (got, want) in enumerate(zip(results, expected_results)):
+        for field in ("cn0", "no_signal", "sat"):
+            report.expect(got[field] == want[field],
+                          f"C/N0 result {k}: {field} {got[field]}, model {want[field]}")
+    report.expect(len(updates) == len(expected_updates),
+                  f"{len(updates)} updates, model {len(expected_updates)}")
+    for k, (got, want) in enumerate(zip(updates, expected_updates)):
+        fields = ["qualified", "fresh", "seeded", "low", "loss", "recovered", "timeout", "sat",
+                  "cn0"]
+        if want["seeded"]:
+            fields += ["freq", "rate"]
+        # The bench leaves HOLDOVER as soon as it sees the timeout, which clears the count
+        # before the end of processing.
+        want = dict(want, timeout=want["timeout"] and got["hold"])
+        for field in fields:
+            report.expect(got[field] == want[field],
+                          f"update {k}: {field} {got[field]}, model {want[field]}")
+
+
+def check_loads(settings, samples, ticks, updates, interval_ends, loads, snapshots, report):
+    rises = [n for n in range(1, len(samples)) if samples[n]["hold"] and not samples[n - 1]["hold"]]
+    report.expect(len(loads) == len(rises), f"{len(loads)} loads for {len(rises)} hold rises")
+    windows = []
+    for k, end in enumerate(interval_ends):
+        if k < len(updates):
+            windows.append((ticks[end]["cycle"], updates[k]["cycle"]))
+
+    def first_free(start, slack):
+        n = start
+        while n < len(ticks) and any(begin < ticks[n]["cycle"] < stop + slack
+                                     for begin, stop in windows):
+            n += 1
+        return n
+
+    for load, rise in zip(loads, rises):
+        k = load["tick"]
+        earliest, latest = first_free(rise, 0), first_free(rise, 2)
+        report.expect(earliest <= k <= latest,
+                      f"load taken on tick {k}, first free tick after the rise {earliest}")
+        if k < 0 or k >= len(snapshots) - 1:
+            report.fail(f"load tick {k} outside the run")
+            continue
+        holdover = model.Holdover(settings)
+        holdover.f, holdover.r_out, holdover.t_ref, _ = snapshots[k]
+        if k in interval_ends:
+            report.fail(f"load tick {k} is the last tick of an interval")
+        freq, rate = holdover.load((k * settings["loop_decim"]) & model.TIME_MASK)
+        report.expect(load["freq"] == freq and load["rate"] == rate,
+                      f"load at tick {k}: {load['freq']} {load['rate']}, model {freq} {rate}")
+        yield load, rise, holdover.t_ref
+
+
+def interval_truth(truth, ends, interval_log2):
+    levels = truth["cn0_db"]
+    for k, end in enumerate(ends):
+        start = end + 1 - (1 << interval_log2)
+        span = levels[start:end + 1]
+        if min(span) == max(span):
+            yield k, span[0]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    out = Path(args.out)
+    report = Report()
+    try:
+        truth = json.loads((out / "truth.json").read_text())
+        settings = truth["settings"]
+        samples, transitions, ticks, results, updates, loads = read_logs(out)
+    except (Failure, OSError, ValueError, IndexError, KeyError) as error:
+        print(f"ERROR: {error}")
+        return 1
+    if len(samples) != len(truth["freq"]) or len(ticks) != len(samples):
+        print(f"ERROR: {len(samples)} samples and {len(ticks)} ticks for {len(truth['freq'])}")
+        return 1
+    for n, (sample, tick) in enumerate(zip(samples, ticks)):
+        report.expect(tick["cycle"] == sample["cycle"] + 1, f"tick {n} not one clock after its set")
+
+    expected_results, expected_updates, ends, snapshots = replay(settings, samples, ticks,
+                                                                 results, report)
+    compare(expected_results, expected_updates, results, updates, report)
+    load_info = list(check_loads(settings, samples, ticks, updates, ends, loads, snapshots,
+                                 report))
+    print(f"{len(results)} C/N0 results, {len(updates)} updates, {len(loads)} loads compared")
+
+    f_loop = truth["f_loop"]
+    decim = settings["loop_decim"]
+    interval_log2 = settings["interval_log2"]
+    interval_s = (1 << interval_log2) / f_loop
+    entered = [t for t in transitions if t[2] == 3]
+    recovered = [t for t in transitions if t[1] == 3 and t[2] == 1]
+    timed_out = [t for t in transitions if t[1] == 3 and t[2] == 4]
+
+    def offset_hz(n):
+        return model.freq_to_hz(samples[n]["freq"] - truth["freq"][n])
+
+    if args.test in ("cn0_levels", "cn0_fast"):
+        worst = 0.0
+        for k, level in interval_truth(truth, ends, interval_log2):
+            sigma = model.cn0_sigma_rel(level, f_loop, settings["sub_log2"], interval_log2)
+            allowed = 4.0 * 10.0 * math.log10(1.0 + sigma) + 0.2
+            error = expected_results[k]["cn0"] / 256.0 - level
+            worst = max(worst, abs(error))
+            report.expect(abs(error) <= allowed,
+                          f"interval {k}: {level} dB-Hz estimated {error:+.2f} dB off, "
+                          f"allowed {allowed:.2f}")
+            print(f"interval {k}: {level:5.1f} dB-Hz, error {error:+.3f} dB, allowed {allowed:.2f}")
+        print(f"largest error {worst:.3f} dB")
+    elif args.test == "cn0_offset":
+        per = 2 << interval_log2
+        for k, end in enumerate(ends):
+            offset = truth["offsets"][(end + 1 - (1 << interval_log2)) // per]
+            ceiling = model.offset_ceiling_db(offset, f_loop, settings["sub_log2"])
+            value = expected_results[k]["cn0"] / 256.0
+            report.expect(abs(value - ceiling) <= 0.3,
+                          f"{offset} Hz: {value:.2f} dB-Hz against the ceiling {ceiling:.2f}")
+            print(f"offset {offset:5.0f} Hz: {value:.2f} dB-Hz, ceiling {ceiling:.2f}")
+    elif args.test == "ramp_fade":
+        end = truth["fade"][1]
+        report.expect(len(entered) == 1 and len(load_info) == 1,
+                      f"{len(entered)} HOLDOVER entries, {len(load_info)} loads")
+        report.expect(len(recovered) == 1 and not timed_out, "no recovery, or a timeout")
+        if load_info and samples[end]["state"] == 3:
+            t_ref = load_info[0][2]
+            span = (end * decim - t_ref) / model.ADC_RATE
+            sz = truth["freq_noise_hz"] / math.sqrt(1 << interval_log2)
+            bound, sf, sr = model.held_error_bound(sz, 2.0 ** -settings["alpha_shift"],
+                                                   2.0 ** -settings["beta_shift"], interval_s,
+                                                   span)
+            error = offset_hz(end)
+            print(f"held-frequency error {error:+.3f} Hz at the end of the fade, "
+                  f"t - t_ref {span:.2f} s, bound {bound:.3f} Hz (sf {sf:.4f}, sr {sr:.4f})")
+            report.expect(abs(error) <= bound, f"held-frequency error {error:.3f} Hz")
+        else:
+            report.fail("not in HOLDOVER at the end of the fade")
+        if recovered:
+            delay = (recovered[0][0] - end) / f_loop
+            print(f"recovery {delay:.2f} s after the fade")
+            report.expect(0 < delay <= (settings["recovery_count"] + 2) * interval_s,
+                          f"recovery {delay:.2f} s after the fade")
+    elif args.test in ("drift_recover", "drift_timeout"):
+        end = truth["fade"][1]
+        error = offset_hz(end)
+        print(f"NCO {error:+.1f} Hz from the carrier at the end of the fade")
+        report.expect(samples[end]["state"] == 3, "not in HOLDOVER at the end of the fade")
+        if args.test == "drift_recover":
+            report.expect(len(recovered) == 1 and not timed_out, "no recovery, or a timeout")
+            amplitude = 2.0**15.5
+            noise = amplitude**2 * f_loop / 10.0 ** (55.0 / 10.0)
+            for k, n in enumerate(ends):
+                if n > end + (1 << interval_log2) and samples[n]["state"] == 3:
+                    phi = 2.0 * math.pi * offset_hz(n) * (1 << settings["sub_log2"]) / f_loop
+                    ratio = amplitude**2 * math.cos(phi) / (amplitude**2 * (1 - math.cos(phi))
+                                                            + noise)
+                    want = 10.0 * math.log10(ratio * f_loop / (1 << settings["sub_log2"]))
+                    got = expected_results[k]["cn0"] / 256.0
+                    print(f"interval {k}: {offset_hz(n):+.1f} Hz off, {got:.2f} dB-Hz, "
+                          f"expected {want:.2f}")
+                    report.expect(abs(got - want) <= 1.5, f"interval {k}: {got:.2f} dB-Hz")
+        else:
+            report.expect(not recovered and len(timed_out) == 1, "recovery, or no timeout")
+            report.expect(all(not u["recovered"] for u, n in zip(expected_updates, ends)
+                              if n > end), "recovery declared while 1.6 kHz off")
+    elif args.test == "scintillation":
+        qualified = sum(u["qualified"] for u in expected_updates)
+        print(f"{len(entered)} HOLDOVER entries, {len(recovered)} recoveries, "
+              f"{len(timed_out)} timeouts, {qualified} of {len(expected_updates)} qualified")
+        report.expect(len(entered) >= 3 and len(recovered) >= 3, "too few loss and recovery")
+    elif args.test == "verify_seed":
+        second = truth["second_seed"]
+        position = ends.index(second) if second in ends else -1
+        report.expect(position >= 0 and position < len(updates)
+                      and ticks[second + 1]["cycle"] < updates[position]["cycle"],
+                      "second seed not applied while its interval was being processed")
+        after = [(k, u) for k, (u, n) in enumerate(zip(expected_updates, ends)) if n > second]
+        first = next(((k, u) for k, u in after if u["qualified"]), None)
+        if first is None:
+            report.fail("no qualifying interval after the second seed")
+        else:
+            k, update = first
+            rate = model.rate_to_hz(updates[k]["rate"]) if k < len(updates) else float("nan")
+            label = update["t_ref"] // decim
+            freq_error = model.freq_to_hz(updates[k]["freq"] - truth["freq"][label]) \
+                if k < len(updates) else float("nan")
+            print(f"first qualifying interval after the second seed: rate {rate:.2f} Hz/s, "
+                  f"frequency {freq_error:+.3f} Hz from the carrier at t_ref")
+            report.expect(abs(rate + 2000.0) <= 2.0, f"rate {rate:.2f} Hz/s")
+            report.expect(abs(freq_error) <= 1.0, f"frequency {freq_error:.3f} Hz off")
+            report.expect(all(u["fresh"] for j, u in after if j < k), "not fresh before loading")
+    else:
+        print(f"ERROR: no checks for {args.test}")
+        return 1
+
+    if report.errors:
+        print(f"FAILED: {report.errors} mismatches")
+        return 1
+    print("checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

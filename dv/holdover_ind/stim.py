@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+"""Stimulus for the independent C/N0 and holdover bench."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
+from mbt_model import holdover_ind as model  # noqa: E402
+
+CARRIER_AMPLITUDE = 2.0**15.5
+CARRIER_START_HZ = 1.25e6
+
+
+def base_settings(seed):
+    return {
+        "seed": seed,
+        "loop_decim": 120000,
+        "sub_log2": 0,
+        "interval_log2": 10,
+        "loss_thresh": 38 * 256,
+        "recovery_thresh": 42 * 256,
+        "qualify_thresh": 45 * 256,
+        "loss_count": 2,
+        "recovery_count": 2,
+        "timeout": 40,
+        "alpha_shift": 2,
+        "beta_shift": 5,
+        "gap_min": 8,
+        "gap_max": 24,
+        "fll_samples": 200,
+        "phase_offset_mrad": 0,
+    }
+
+
+class Scenario:
+    """Per-sample carrier, noise and events at one loop rate."""
+
+    def __init__(self, settings, seconds, rng):
+        self.settings = settings
+        self.f_loop = model.ADC_RATE / settings["loop_decim"]
+        self.count = int(round(seconds * self.f_loop))
+        self.rng = rng
+        self.cn0_db = np.full(self.count, 55.0)
+        self.fade_db = np.zeros(self.count)
+        self.rate_hz = np.zeros(self.count)
+        self.freq_noise_hz = 2.0
+        self.rate_noise_hz = 10.0
+        self.pll_min_db = 35.0
+        self.events = np.zeros(self.count, dtype=int)
+        self.start_hz = CARRIER_START_HZ
+        self.jumps = {}
+
+    def index(self, seconds):
+        return int(round(seconds * self.f_loop))
+
+    def build(self):
+        decim = self.settings["loop_decim"]
+        rates = [model.hz_to_rate(r) for r in self.rate_hz]
+        freqs = []
+        freq = model.hz_to_freq(self.start_hz)
+        for n in range(self.count):
+            if n in self.jumps:
+                freq = model.hz_to_freq(self.jumps[n])
+            freqs.append(freq)
+            freq += rates[n] * decim
+        amplitude = CARRIER_AMPLITUDE * 10.0 ** (self.fade_db / 20.0)
+        variance = CARRIER_AMPLITUDE**2 * self.f_loop / 10.0 ** (self.cn0_db / 10.0)
+        sigma = np.sqrt(variance / 2.0)
+        noise = self.rng.standard_normal((self.count, 2)) * sigma[:, None]
+        noise = np.rint(noise).astype(np.int64)
+        fnoise = np.rint(self.rng.standard_normal(self.count) * self.freq_noise_hz
+                         * model.FREQ_SCALE).astype(np.int64)
+        rnoise = np.rint(self.rng.standard_normal(self.count) * self.rate_noise_hz
+                         * model.RATE_SCALE).astype(np.int64)
+        effective_db = self.cn0_db + self.fade_db
+        lines = []
+        for n in range(self.count):
+            lines.append("%.6f %d %d %016x %d %d %d %d" % (
+                amplitude[n], noise[n, 0], noise[n, 1], freqs[n] & ((1 << 64) - 1),
+                rates[n] + rnoise[n], fnoise[n], int(effective_db[n] >= self.pll_min_db),
+                self.events[n]))
+        truth = {
+            "f_loop": self.f_loop,
+            "freq": [int(f) for f in freqs],
+            "rate": rates,
+            "cn0_db": [float(x) for x in effective_db],
+            "freq_noise_hz": self.freq_noise_hz,
+        }
+        return lines, truth
+
+
+def cn0_levels(seed, rng):
+    settings = base_settings(seed)
+    settings.update(interval_log2=12, phase_offset_mrad=int(rng.integers(0, 6283)))
+    settings["bw_db"] = model.bw_db_word(5000.0, 0)
+    levels = [30.0, 35.0, 40.0, 45.0, 50.0, 55.0, 60.0, 65.0, 37.3, 52.8]
+    per_level = 2 << 12
+    scenario = Scenario(settings, len(levels) * per_level / 5000.0, rng)
+    for k, level in enumerate(levels):
+        scenario.cn0_db[k * per_level:(k + 1) * per_level] = level
+    scenario.start_hz = CARRIER_START_HZ + 1.5
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ)
+    return settings, scenario, {"levels": levels}
+
+
+def cn0_fast(seed, rng):
+    settings = base_settings(seed)
+    settings.update(loop_decim=600, sub_log2=8, interval_log2=15, gap_min=8, gap_max=8)
+    settings["bw_db"] = model.bw_db_word(1e6, 8)
+    levels = [45.0, 55.0, 65.0]
+    per_level = 2 << 15
+    scenario = Scenario(settings, len(levels) * per_level / 1e6, rng)
+    for k, level in enumerate(levels):
+        scenario.cn0_db[k * per_level:(k + 1) * per_level] = level
+    scenario.start_hz = CARRIER_START_HZ + 3.0
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ)
+    return settings, scenario, {"levels": levels}
+
+
+def cn0_offset(seed, rng):
+    settings = base_settings(seed)
+    settings.update(interval_log2=11)
+    settings["bw_db"] = model.bw_db_word(5000.0, 0)
+    offsets = [10.0, 100.0, 500.0]
+    per_offset = 2 << 11
+    scenario = Scenario(settings, len(offsets) * per_offset / 5000.0, rng)
+    scenario.cn0_db[:] = 300.0
+    for k, offset in enumerate(offsets):
+        scenario.jumps[k * per_offset] = CARRIER_START_HZ + offset
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ)
+    return settings, scenario, {"offsets": offsets}
+
+
+def tracked(seed, rng, seconds, rate_hz):
+    settings = base_settings(seed)
+    settings["bw_db"] = model.bw_db_word(5000.0, 0)
+    scenario = Scenario(settings, seconds, rng)
+    scenario.rate_hz[:] = rate_hz
+    scenario.events[20] = 1
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ - 300.0)
+    return settings, scenario
+
+
+def ramp_fade(seed, rng):
+    settings, scenario = tracked(seed, rng, 23.0, 5000.0)
+    start, end = scenario.index(14.0), scenario.index(19.0)
+    scenario.fade_db[start:end] = -40.0
+    return settings, scenario, {"fade": [start, end]}
+
+
+def drift(seed, rng, rate_step, timeout):
+    settings, scenario = tracked(seed, rng, 24.0, -2000.0)
+    settings["timeout"] = timeout
+    start, end = scenario.index(14.0), scenario.index(19.0)
+    scenario.fade_db[start:end] = -40.0
+    scenario.rate_hz[start:] += rate_step
+    return settings, scenario, {"fade": [start, end], "rate_step": rate_step}
+
+
+def drift_recover(seed, rng):
+    return drift(seed, rng, 80.0, 40)
+
+
+def drift_timeout(seed, rng):
+    return drift(seed, rng, 320.0, 40)
+
+
+def scintillation(seed, rng):
+    settings, scenario = tracked(seed, rng, 30.0, 1000.0)
+    n = scenario.index(6.0)
+    interval = 1 << settings["interval_log2"]
+    levels = [30.0, 36.0, 40.0, 44.0, 55.0]
+    while n < scenario.count:
+        length = int(rng.integers(1, 5)) * interval + int(rng.integers(-200, 200))
+        scenario.cn0_db[n:n + length] = levels[int(rng.integers(0, len(levels)))]
+        n += length
+    ripple = np.convolve(rng.standard_normal(scenario.count), np.ones(2000) / np.sqrt(2000),
+                         mode="same")
+    scenario.fade_db[:] = 1.0 * ripple
+    return settings, scenario, {}
+
+
+def verify_seed(seed, rng):
+    settings, scenario = tracked(seed, rng, 20.0, 3000.0)
+    settings["timeout"] = 10
+    interval = 1 << settings["interval_log2"]
+    gone = scenario.index(8.0)
+    second = 60 * interval - 1
+    scenario.fade_db[gone:second] = -60.0
+    scenario.jumps[second] = CARRIER_START_HZ + 20000.0
+    scenario.rate_hz[second:] = -2000.0
+    scenario.events[second] = 1
+    return settings, scenario, {"second_seed": second}
+
+
+TESTS = {
+    "cn0_levels": cn0_levels,
+    "cn0_fast": cn0_fast,
+    "cn0_offset": cn0_offset,
+    "ramp_fade": ramp_fade,
+    "drift_recover": drift_recover,
+    "drift_timeout": drift_timeout,
+    "scintillation": scintillation,
+    "verify_seed": verify_seed,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if args.test not in TESTS:
+        print(f"unknown test {args.test}")
+        return 1
+    rng = np.random.default_rng(args.seed)
+    settings, scenario, extra = TESTS[args.test](args.seed, rng)
+    settings.setdefault("nco_start_rate", 0)
+    lines, truth = scenario.build()
+    truth.update(extra)
+    out = Path(args.out)
+    (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
+    (out / "stim.txt").write_text("\n".join(lines) + "\n")
+    (out / "truth.json").write_text(json.dumps({"settings": settings, **truth}))
+    print(f"{args.test}: {scenario.count} loop samples")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
