@@ -3,7 +3,7 @@ SHELL := /bin/bash
 PYTHON ?= python3
 TOP := mbt_top
 FILELIST := rtl/mbt.f
-BENCHES := frontend decim track acq top
+BENCHES := frontend decim track acq holdover holdover_ind meas output top
 
 include tools/tools.mk
 

@@ -11,7 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-UNITS = ["frontend", "decim", "track", "acq", "ctrl"]
+UNITS = ["frontend", "decim", "track", "acq", "ctrl", "holdover", "meas", "output"]
 
 # Fixed operator list, tried in this order
 OPERATORS = [
