@@ -332,11 +332,12 @@ own.
      - one RAM word holds the in-phase and quadrature samples of a channel, so
        both are multiplied together and the one-port RAMs stay below half busy
 
-Each engine accepts one multiply per multiplier every clock. A multiply forms
-two 18 x 13 partial products in its first register stage, and they are summed
-straight into the 48-bit accumulator, which is two 24-bit chunks with the upper
-one a clock behind the lower one. The programmable FIR multipliers keep four
-such accumulators in a ring, one per channel.
+Each engine accepts one multiply per multiplier every clock. A multiply
+reduces its product to two words in carry-save form in its first register
+stage, and the two words are summed straight into the 48-bit accumulator,
+which is two 24-bit chunks with the upper one a clock behind the lower one.
+The programmable FIR multipliers keep four such accumulators in a ring, one
+per channel.
 
 Delay lines
 -----------

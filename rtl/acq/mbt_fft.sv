@@ -117,9 +117,9 @@ module mbt_fft #(
     logic signed [TW_W-1:0] neg_sin_value;
     // Addresses run 0 to 256, so the ninth bit selects the last entry alone
     near = index.near_address[8] ? mbt_acq_tables::TWIDDLE_COS[256]
-                                 : mbt_acq_tables::TWIDDLE_COS[index.near_address[7:0]];
+                                 : mbt_acq_tables::TWIDDLE_COS[{1'b0, index.near_address[7:0]}];
     far  = index.far_address[8] ? mbt_acq_tables::TWIDDLE_COS[256]
-                                : mbt_acq_tables::TWIDDLE_COS[index.far_address[7:0]];
+                                : mbt_acq_tables::TWIDDLE_COS[{1'b0, index.far_address[7:0]}];
     case (index.quadrant)
       2'd0: begin
         cos_value     = TW_W'(near);

@@ -1,5 +1,5 @@
-// Pipelined multiply-accumulate for the decimation engines. The product is
-// formed as two 18 x 13 partial products in the first stage, and the 48-bit
+// Pipelined multiply-accumulate for the decimation engines. The first stage
+// reduces the 18 x 25 product to two words in carry-save form, and the 48-bit
 // accumulator is two 24-bit chunks with the upper chunk one clock behind.
 // With INTERLEAVE above one, that many sums are built in turn, one product
 // each per valid clock, so a single multiplier serves interleaved channels.
@@ -21,51 +21,112 @@ module mbt_decim_mac #(
   `include "mbt_assert.svh"
 
   localparam int unsigned CHUNK_W = 24;
-  localparam int unsigned SPLIT = 12;
-  localparam int unsigned PART_W = 31;
+  localparam int unsigned DATA_W = 25;
+  localparam int unsigned COEF_W = $bits(mbt_pkg::coef_t);
+  localparam int unsigned PRODUCT_W = DATA_W + COEF_W;
+  localparam int unsigned UPPER_W = PRODUCT_W - CHUNK_W;
+  localparam int unsigned ROWS = COEF_W + 1;
+  localparam int unsigned LEVELS = 8;
 
-  // Partial products
-  logic                     mul_valid_q;
-  logic                     mul_first_q;
-  logic                     mul_last_q;
-  logic signed [PART_W-1:0] part_low_q;
-  logic signed [PART_W-1:0] part_high_q;
+  typedef logic [PRODUCT_W-1:0] word_t;
+  typedef word_t [ROWS-1:0] rows_t;
+  typedef word_t [1:0] pair_t;
+
+  // Product rows, one per coefficient bit. The sign bit weighs
+  // -2^(COEF_W-1), so its row is inverted and a one is added in a spare row.
+  rows_t rows;
+
+  always_comb begin
+    for (int j = 0; j < COEF_W; j++) begin
+      rows[j] = coef_i[j] ? word_t'(PRODUCT_W'(data_i) << j) : '0;
+    end
+    rows[COEF_W-1] = coef_i[COEF_W-1] ? ~word_t'(PRODUCT_W'(data_i) << (COEF_W - 1)) : '0;
+    rows[COEF_W]   = word_t'(coef_i[COEF_W-1]);
+  end
+
+  // Wallace reduction, three words into two per full-adder level
+  function automatic pair_t reduce(rows_t in_rows);
+    rows_t work;
+    rows_t next;
+    int    count;
+    int    taken;
+    int    index;
+    work  = in_rows;
+    count = ROWS;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (count > 2) begin
+        taken = 0;
+        index = 0;
+        next  = '0;
+        for (int group = 0; group < ROWS / 3; group++) begin
+          if (index + 2 < count) begin
+            next[taken] = work[index] ^ work[index+1] ^ work[index+2];
+            next[taken+1] = (work[index] & work[index+1] | work[index] & work[index+2]
+                | work[index+1] & work[index+2]) << 1;
+            taken += 2;
+            index += 3;
+          end
+        end
+        for (int rest = 0; rest < 2; rest++) begin
+          if (index < count) begin
+            next[taken] = work[index];
+            taken += 1;
+            index += 1;
+          end
+        end
+        work  = next;
+        count = taken;
+      end
+    end
+    return {work[1], work[0]};
+  endfunction
+
+  // Product in carry-save form
+  pair_t reduced;
+  logic  mul_valid_q;
+  logic  mul_first_q;
+  logic  mul_last_q;
+  word_t product_sum_q;
+  word_t product_carry_q;
+
+  assign reduced = reduce(rows);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_valid_q <= 1'b0;
-      mul_first_q <= 1'b0;
-      mul_last_q  <= 1'b0;
-      part_low_q  <= '0;
-      part_high_q <= '0;
+      mul_valid_q     <= 1'b0;
+      mul_first_q     <= 1'b0;
+      mul_last_q      <= 1'b0;
+      product_sum_q   <= '0;
+      product_carry_q <= '0;
     end else begin
       mul_valid_q <= valid_i && !flush_i;
       mul_first_q <= first_i;
       mul_last_q  <= last_i;
       if (valid_i) begin
-        part_low_q  <= coef_i * $signed({1'b0, data_i[SPLIT-1:0]});
-        part_high_q <= coef_i * $signed(data_i[24:SPLIT]);
+        product_sum_q   <= reduced[0];
+        product_carry_q <= reduced[1];
       end
     end
   end
 
   // Lower chunk
-  // The lower chunk sums three unsigned 24-bit values, so its carry is 0 to 2.
-  logic [  CHUNK_W-1:0] low_ring_q   [INTERLEAVE];
+  // The lower chunk sums three unsigned 24-bit values, so its carry is 0 to
+  // 2. The upper halves of the two product words are added here too, and
+  // the upper chunk adds that single term and the carry.
+  logic [CHUNK_W-1:0] low_ring_q[INTERLEAVE];
   logic [CHUNK_W+1:0] low_sum;
-  logic [  CHUNK_W-1:0] low_previous;
+  logic [CHUNK_W-1:0] low_previous;
 
   assign low_previous = mul_first_q ? '0 : low_ring_q[INTERLEAVE-1];
-  assign low_sum = (CHUNK_W + 2)'(low_previous) + (CHUNK_W + 2)'(part_low_q[CHUNK_W-1:0]) +
-      (CHUNK_W + 2)'({part_high_q[SPLIT-1:0], {SPLIT{1'b0}}});
+  assign low_sum = (CHUNK_W + 2)'(low_previous) + (CHUNK_W + 2)'(product_sum_q[CHUNK_W-1:0])
+      + (CHUNK_W + 2)'(product_carry_q[CHUNK_W-1:0]);
 
-  logic                             low_valid_q;
-  logic                             low_first_q;
-  logic                             low_last_q;
-  logic        [               1:0] low_carry_q;
-  logic signed [PART_W-1-CHUNK_W:0] upper_low_q;
-  logic signed [  PART_W-1-SPLIT:0] upper_high_q;
-  logic        [       CHUNK_W-1:0] low_result_q;
+  logic               low_valid_q;
+  logic               low_first_q;
+  logic               low_last_q;
+  logic [        1:0] low_carry_q;
+  logic [UPPER_W-1:0] upper_q;
+  logic [CHUNK_W-1:0] low_result_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,8 +137,7 @@ module mbt_decim_mac #(
       low_first_q  <= 1'b0;
       low_last_q   <= 1'b0;
       low_carry_q  <= '0;
-      upper_low_q  <= '0;
-      upper_high_q <= '0;
+      upper_q      <= '0;
       low_result_q <= '0;
     end else begin
       low_valid_q <= mul_valid_q && !flush_i;
@@ -88,9 +148,8 @@ module mbt_decim_mac #(
         for (int i = 1; i < INTERLEAVE; i++) begin
           low_ring_q[i] <= low_ring_q[i-1];
         end
-        low_carry_q  <= low_sum[CHUNK_W+1:CHUNK_W];
-        upper_low_q  <= part_low_q[PART_W-1:CHUNK_W];
-        upper_high_q <= part_high_q[PART_W-1:SPLIT];
+        low_carry_q <= low_sum[CHUNK_W+1:CHUNK_W];
+        upper_q <= product_sum_q[PRODUCT_W-1:CHUNK_W] + product_carry_q[PRODUCT_W-1:CHUNK_W];
       end
       low_result_q <= low_sum[CHUNK_W-1:0];
     end
@@ -102,8 +161,9 @@ module mbt_decim_mac #(
   logic signed [CHUNK_W+1:0] high_sum;
 
   assign high_previous = low_first_q ? '0 : high_ring_q[INTERLEAVE-1];
-  assign high_sum = (CHUNK_W + 2)'(high_previous) + (CHUNK_W + 2)'(upper_low_q) +
-      (CHUNK_W + 2)'(upper_high_q) + (CHUNK_W + 2)'($signed(
+  assign high_sum = (CHUNK_W + 2)'(high_previous) + (CHUNK_W + 2)'($signed(
+      upper_q
+  )) + (CHUNK_W + 2)'($signed(
       {1'b0, low_carry_q}
   ));
 

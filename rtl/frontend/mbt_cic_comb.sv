@@ -241,61 +241,50 @@ module mbt_cic_comb
   // ---------------------------------------------------------------------------
   // Gain correction
   // ---------------------------------------------------------------------------
-  // Four 12 x 9 partial products, then a 42-bit sum in two 24-bit halves.
-  localparam int unsigned HALF = DATA_W / 2;
-  localparam int unsigned GAIN_SPLIT = GAIN_W / 2;
+  // The product leaves the multiplier in carry-save form and is resolved in
+  // two 24-bit halves, the upper one a clock later.
   localparam int unsigned LOW_SUM_W = 24;
   localparam int unsigned HIGH_SUM_W = PRODUCT_W - LOW_SUM_W;
 
-  logic signed [  HALF+GAIN_SPLIT:0] part_hh_q;
-  logic signed [  HALF+GAIN_SPLIT:0] part_hl_q;
-  logic        [HALF+GAIN_SPLIT-1:0] part_lh_q;
-  logic        [HALF+GAIN_SPLIT-1:0] part_ll_q;
+  logic [PRODUCT_W-1:0] gain_sum_q;
+  logic [PRODUCT_W-1:0] gain_carry_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_hh_q <= '0;
-      part_hl_q <= '0;
-      part_lh_q <= '0;
-      part_ll_q <= '0;
-    end else begin
-      part_hh_q <= $signed(comb_data[DATA_W-1:HALF]) * $signed({1'b0, gain_i[GAIN_W-1:GAIN_SPLIT]});
-      part_hl_q <= $signed(comb_data[DATA_W-1:HALF]) * $signed({1'b0, gain_i[GAIN_SPLIT-1:0]});
-      part_lh_q <= comb_data[HALF-1:0] * gain_i[GAIN_W-1:GAIN_SPLIT];
-      part_ll_q <= comb_data[HALF-1:0] * gain_i[GAIN_SPLIT-1:0];
-    end
-  end
+  mbt_carry_save_mult #(
+      .A_W     (DATA_W),
+      .B_W     (GAIN_W),
+      .B_SIGNED(1'b0)
+  ) u_gain_mult (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     (comb_data),
+      .b_i     (gain_i),
+      .sum_o   (gain_sum_q),
+      .carry_o (gain_carry_q)
+  );
 
-  logic [ PRODUCT_W-1:0] term           [4];
-  logic [ LOW_SUM_W+1:0] low_sum;
   logic [ LOW_SUM_W-1:0] low_sum_q;
   logic [ LOW_SUM_W-1:0] low_sum_late_q;
-  logic [           1:0] low_carry_q;
-  logic [HIGH_SUM_W-1:0] term_high_q    [4];
+  logic                  low_carry_q;
+  logic [HIGH_SUM_W-1:0] high_sum_part_q;
+  logic [HIGH_SUM_W-1:0] high_carry_part_q;
   logic [HIGH_SUM_W-1:0] high_sum_q;
-
-  assign term[0] = PRODUCT_W'(part_hh_q) << (HALF + GAIN_SPLIT);
-  assign term[1] = PRODUCT_W'(part_hl_q) << HALF;
-  assign term[2] = PRODUCT_W'(part_lh_q) << GAIN_SPLIT;
-  assign term[3] = PRODUCT_W'(part_ll_q);
-
-  assign low_sum = (LOW_SUM_W + 2)'(term[0][LOW_SUM_W-1:0]) + (LOW_SUM_W + 2)'(term[1][LOW_SUM_W-1:0])
-      + (LOW_SUM_W + 2)'(term[2][LOW_SUM_W-1:0]) + (LOW_SUM_W + 2)'(term[3][LOW_SUM_W-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_sum_q      <= '0;
-      low_sum_late_q <= '0;
-      low_carry_q    <= '0;
-      high_sum_q     <= '0;
-      for (int i = 0; i < 4; i++) term_high_q[i] <= '0;
+      low_sum_q         <= '0;
+      low_sum_late_q    <= '0;
+      low_carry_q       <= 1'b0;
+      high_sum_part_q   <= '0;
+      high_carry_part_q <= '0;
+      high_sum_q        <= '0;
     end else begin
-      low_sum_q   <= low_sum[LOW_SUM_W-1:0];
-      low_carry_q <= low_sum[LOW_SUM_W+:2];
-      for (int i = 0; i < 4; i++) term_high_q[i] <= term[i][PRODUCT_W-1:LOW_SUM_W];
+      {low_carry_q, low_sum_q} <= (LOW_SUM_W + 1)'(gain_sum_q[LOW_SUM_W-1:0])
+          + (LOW_SUM_W + 1)'(gain_carry_q[LOW_SUM_W-1:0]);
+      high_sum_part_q <= gain_sum_q[PRODUCT_W-1:LOW_SUM_W];
+      high_carry_part_q <= gain_carry_q[PRODUCT_W-1:LOW_SUM_W];
       low_sum_late_q <= low_sum_q;
-      high_sum_q     <= term_high_q[0] + term_high_q[1] + term_high_q[2] + term_high_q[3]
-          + HIGH_SUM_W'(low_carry_q);
+      high_sum_q <= high_sum_part_q + high_carry_part_q + HIGH_SUM_W'(low_carry_q);
     end
   end
 

@@ -17,57 +17,74 @@ module mbt_mixer
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned SPLIT = 9;
-  localparam int unsigned PART_W = ADC_W + SPLIT + 1;
   localparam int unsigned PRODUCT_W = ADC_W + SINE_W;
   localparam int unsigned DROP = PRODUCT_W - MIX_W - 1;
+  localparam int unsigned KEEP_W = PRODUCT_W - DROP;
 
-  // Two partial products per output, split at bit 9 of the sine
-  logic signed [PART_W-1:0] i_hi_q;
-  logic signed [PART_W-1:0] i_lo_q;
-  logic signed [PART_W-1:0] q_hi_q;
-  logic signed [PART_W-1:0] q_lo_q;
-  logic                     valid_q;
+  // Products in carry-save form
+  logic [PRODUCT_W-1:0] i_sum_q;
+  logic [PRODUCT_W-1:0] i_carry_q;
+  logic [PRODUCT_W-1:0] q_sum_q;
+  logic [PRODUCT_W-1:0] q_carry_q;
+  logic                 valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-      i_hi_q  <= '0;
-      i_lo_q  <= '0;
-      q_hi_q  <= '0;
-      q_lo_q  <= '0;
-    end else begin
-      valid_q <= valid_i;
-      i_hi_q  <= sample_i_i * $signed(cos_i[SINE_W-1:SPLIT]);
-      i_lo_q  <= sample_i_i * $signed({1'b0, cos_i[SPLIT-1:0]});
-      q_hi_q  <= sample_q_i * $signed(nsin_i[SINE_W-1:SPLIT]);
-      q_lo_q  <= sample_q_i * $signed({1'b0, nsin_i[SPLIT-1:0]});
-    end
-  end
+  mbt_carry_save_mult #(
+      .A_W(SINE_W),
+      .B_W(ADC_W)
+  ) u_mult_i (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     (cos_i),
+      .b_i     (sample_i_i),
+      .sum_o   (i_sum_q),
+      .carry_o (i_carry_q)
+  );
 
-  // Low SPLIT bits pass straight through, so the adder is only PART_W wide
-  localparam int unsigned UPPER_W = PRODUCT_W - SPLIT;
+  mbt_carry_save_mult #(
+      .A_W(SINE_W),
+      .B_W(ADC_W)
+  ) u_mult_q (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     (nsin_i),
+      .b_i     (sample_q_i),
+      .sum_o   (q_sum_q),
+      .carry_o (q_carry_q)
+  );
 
-  logic signed [  UPPER_W-1:0] i_upper;
-  logic signed [  UPPER_W-1:0] q_upper;
-  logic signed [PRODUCT_W-1:0] i_product_q;
-  logic signed [PRODUCT_W-1:0] q_product_q;
+  // Resolved products
+  // The bits below the rounding point and the kept bits above it are added
+  // separately, and the carry between them is added in front of the rounding.
+  logic        [       DROP:0] i_low_q;
+  logic        [       DROP:0] q_low_q;
+  logic        [   KEEP_W-1:0] i_upper_q;
+  logic        [   KEEP_W-1:0] q_upper_q;
   logic                        product_valid_q;
-
-  assign i_upper = UPPER_W'(i_hi_q + (i_lo_q >>> SPLIT));
-  assign q_upper = UPPER_W'(q_hi_q + (q_lo_q >>> SPLIT));
+  logic signed [PRODUCT_W-1:0] i_product;
+  logic signed [PRODUCT_W-1:0] q_product;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q         <= 1'b0;
       product_valid_q <= 1'b0;
-      i_product_q     <= '0;
-      q_product_q     <= '0;
+      i_low_q         <= '0;
+      q_low_q         <= '0;
+      i_upper_q       <= '0;
+      q_upper_q       <= '0;
     end else begin
+      valid_q         <= valid_i;
       product_valid_q <= valid_q;
-      i_product_q     <= {i_upper, i_lo_q[SPLIT-1:0]};
-      q_product_q     <= {q_upper, q_lo_q[SPLIT-1:0]};
+      i_low_q         <= (DROP + 1)'(i_sum_q[DROP-1:0]) + (DROP + 1)'(i_carry_q[DROP-1:0]);
+      q_low_q         <= (DROP + 1)'(q_sum_q[DROP-1:0]) + (DROP + 1)'(q_carry_q[DROP-1:0]);
+      i_upper_q       <= i_sum_q[PRODUCT_W-1:DROP] + i_carry_q[PRODUCT_W-1:DROP];
+      q_upper_q       <= q_sum_q[PRODUCT_W-1:DROP] + q_carry_q[PRODUCT_W-1:DROP];
     end
   end
+
+  assign i_product = {i_upper_q + KEEP_W'(i_low_q[DROP]), i_low_q[DROP-1:0]};
+  assign q_product = {q_upper_q + KEEP_W'(q_low_q[DROP]), q_low_q[DROP-1:0]};
 
   // Rounding
   logic i_valid;
@@ -83,7 +100,7 @@ module mbt_mixer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(product_valid_q),
-      .data_i (i_product_q),
+      .data_i (i_product),
       .valid_o(i_valid),
       .data_o (i_o),
       .sat_o  (i_sat)
@@ -97,7 +114,7 @@ module mbt_mixer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(product_valid_q),
-      .data_i (q_product_q),
+      .data_i (q_product),
       .valid_o(q_valid),
       .data_o (q_o),
       .sat_o  (q_sat)
@@ -114,8 +131,7 @@ module mbt_mixer
                                                            + 2 ** (DROP - 1) - 1);
   localparam logic signed [PRODUCT_W-1:0] BOTTOM = -PRODUCT_W'(2 ** (MIX_W - 1) * 2 ** DROP);
   logic overflow;
-  assign overflow = i_product_q > TOP || i_product_q < BOTTOM
-      || q_product_q > TOP || q_product_q < BOTTOM;
+  assign overflow = i_product > TOP || i_product < BOTTOM || q_product > TOP || q_product < BOTTOM;
 
   `MBT_ASSERT(sat_flagged_a, product_valid_q && overflow |-> ##2 sat_o, clk_i, rst_ni)
 `endif

@@ -209,6 +209,26 @@ module mbt_nco
     end
   end
 
+  // Three-term add of a chunk: one full-adder level, then the halves of the
+  // carry-propagate add side by side with the upper half chosen by the carry
+  // out of the lower one
+  localparam int unsigned HALF_W = F2_W / 2;
+
+  function automatic logic [F2_W-1:0] add_split(logic [F2_W-1:0] a, logic [F2_W-1:0] b,
+                                                logic [F2_W-1:0] c);
+    logic [F2_W-1:0] sum;
+    logic [F2_W-1:0] carry;
+    logic [HALF_W:0] low;
+    logic [F2_W-HALF_W-1:0] high_plain;
+    logic [F2_W-HALF_W-1:0] high_carried;
+    sum = a ^ b ^ c;
+    carry = (a & b | a & c | b & c) << 1;
+    low = (HALF_W + 1)'(sum[HALF_W-1:0]) + (HALF_W + 1)'(carry[HALF_W-1:0]);
+    high_plain = sum[F2_W-1:HALF_W] + carry[F2_W-1:HALF_W];
+    high_carried = sum[F2_W-1:HALF_W] + carry[F2_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Frequency chunks
   // ---------------------------------------------------------------------------
@@ -222,14 +242,14 @@ module mbt_nco
   logic [F2_W-1:0] freq_2_sum;
   logic [F0_W-1:0] step_0;
   logic [F1_W-1:0] step_1;
-  logic [F2_W-1:0] step_2;
+  logic            step_down_2;
   logic [F0_W-1:0] offset_0;
   logic [F1_W-1:0] offset_1;
   logic [F2_W-1:0] offset_2;
 
   assign step_0 = valid_i ? rate_0_q : '0;
   assign step_1 = valid_pos_q[1] ? {{(F1_W - R1_W) {rate_1_q[R1_W-1]}}, rate_1_q} : '0;
-  assign step_2 = valid_pos_q[2] ? {F2_W{rate_sign_2_q}} : '0;
+  assign step_down_2 = valid_pos_q[2] & rate_sign_2_q;
 
   assign offset_0 = freq_write & ~freq_load ? freq_value[F0_W-1:0] : '0;
   assign offset_1 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_q : '0;
@@ -238,7 +258,13 @@ module mbt_nco
   assign freq_0_sum = {2'b0, freq_0_q} + {2'b0, step_0} + {2'b0, offset_0};
   assign freq_1_sum = {2'b0, freq_1_q} + {2'b0, step_1} + {2'b0, offset_1}
       + (F1_W + 2)'(freq_carry_1_q);
-  assign freq_2_sum = freq_2_q + step_2 + offset_2 + F2_W'(freq_carry_2_q);
+  // The top chunk has no carry out, so its rate step (0 or -1) and the carry
+  // from below are merged into one small term first, and the three-term sum
+  // is resolved in two halves with the upper half formed for both carries.
+  logic signed [2:0] small_2;
+
+  assign small_2 = $signed({1'b0, freq_carry_2_q}) - 3'(step_down_2);
+  assign freq_2_sum = add_split(freq_2_q, offset_2, F2_W'(small_2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

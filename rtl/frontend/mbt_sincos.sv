@@ -24,13 +24,9 @@ module mbt_sincos
   localparam int unsigned TABLE_W = SINE_W - 1;
   localparam int unsigned SCALED_W = 23;
   localparam int unsigned DELTA_W = 13;
-  localparam int unsigned SPLIT = 9;
-  localparam int unsigned PART_HI_W = DELTA_W + TABLE_W - SPLIT + 1;
-  localparam int unsigned PART_LO_W = DELTA_W + SPLIT + 1;
-  localparam int unsigned PART_SUM_W = PART_HI_W + 1;
-  localparam int unsigned CORR_W = DELTA_W + TABLE_W - 16;
-  localparam int unsigned FRAC = 4;
-  localparam int unsigned CORRECTED_W = SINE_W + FRAC;
+  localparam int unsigned PRODUCT_W = DELTA_W + TABLE_W + 1;
+  localparam int unsigned CUT = 21;
+  localparam int unsigned STEP_W = PRODUCT_W - CUT;
 
   typedef logic [TABLE_W-1:0] entry_t;
 
@@ -92,44 +88,80 @@ module mbt_sincos
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: partial products
+  // Stage 3: products in carry-save form
   // ---------------------------------------------------------------------------
-  logic signed [PART_HI_W-1:0] sine_part_hi_q;
-  logic signed [PART_LO_W-1:0] sine_part_lo_q;
-  logic signed [PART_HI_W-1:0] cosine_part_hi_q;
-  logic signed [PART_LO_W-1:0] cosine_part_lo_q;
+  // The sine takes delta * C and the cosine delta * S.
+  logic [PRODUCT_W-1:0] sine_sum_q;
+  logic [PRODUCT_W-1:0] sine_carry_q;
+  logic [PRODUCT_W-1:0] cosine_sum_q;
+  logic [PRODUCT_W-1:0] cosine_carry_q;
+
+  mbt_carry_save_mult #(
+      .A_W(TABLE_W + 1),
+      .B_W(DELTA_W)
+  ) u_sine_mult (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     ({1'b0, cosine_q[1]}),
+      .b_i     (delta_q),
+      .sum_o   (sine_sum_q),
+      .carry_o (sine_carry_q)
+  );
+
+  mbt_carry_save_mult #(
+      .A_W(TABLE_W + 1),
+      .B_W(DELTA_W)
+  ) u_cosine_mult (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     ({1'b0, sine_q[1]}),
+      .b_i     (delta_q),
+      .sum_o   (cosine_sum_q),
+      .carry_o (cosine_carry_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: corrections
+  // ---------------------------------------------------------------------------
+  // The rounded corrections of the formulas fold into single floors:
+  //   s1 = S + floor((delta * C + 2^20) / 2^21)
+  //   c1 = C + floor((-delta * S + 2^20 + 2^17 - 1) / 2^21)
+  // The words are added in two parts at bit 21. The upper part is the step
+  // without the carry from below, and the step is under 2^9 in magnitude, so
+  // it never wraps. The cosine negates its product as ~sum + ~carry + 2.
+  localparam logic [CUT-1:0] SINE_BIAS = CUT'(2 ** 20);
+  localparam logic [CUT-1:0] COSINE_BIAS = CUT'(2 ** 20 + 2 ** 17 + 1);
+
+  logic [       1:0] sine_carry_in;
+  logic [       1:0] cosine_carry_in;
+  logic [STEP_W-1:0] sine_step_q;
+  logic [STEP_W-1:0] cosine_step_q;
+  logic [       1:0] sine_carry_in_q;
+  logic [       1:0] cosine_carry_in_q;
+
+  assign sine_carry_in = 2'(((CUT + 2)'(sine_sum_q[CUT-1:0]) + (CUT + 2)'(sine_carry_q[CUT-1:0])
+      + (CUT + 2)'(SINE_BIAS)) >> CUT);
+  logic [PRODUCT_W-1:0] cosine_sum_inverted;
+  logic [PRODUCT_W-1:0] cosine_carry_inverted;
+
+  assign cosine_sum_inverted = ~cosine_sum_q;
+  assign cosine_carry_inverted = ~cosine_carry_q;
+  assign cosine_carry_in = 2'(((CUT + 2)'(cosine_sum_inverted[CUT-1:0])
+      + (CUT + 2)'(cosine_carry_inverted[CUT-1:0]) + (CUT + 2)'(COSINE_BIAS)) >> CUT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sine_part_hi_q   <= '0;
-      sine_part_lo_q   <= '0;
-      cosine_part_hi_q <= '0;
-      cosine_part_lo_q <= '0;
+      sine_step_q       <= '0;
+      cosine_step_q     <= '0;
+      sine_carry_in_q   <= '0;
+      cosine_carry_in_q <= '0;
     end else begin
-      sine_part_hi_q   <= delta_q * $signed({1'b0, cosine_q[1][TABLE_W-1:SPLIT]});
-      sine_part_lo_q   <= delta_q * $signed({1'b0, cosine_q[1][SPLIT-1:0]});
-      cosine_part_hi_q <= delta_q * $signed({1'b0, sine_q[1][TABLE_W-1:SPLIT]});
-      cosine_part_lo_q <= delta_q * $signed({1'b0, sine_q[1][SPLIT-1:0]});
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: corrections, 4 fraction bits
-  // ---------------------------------------------------------------------------
-  logic signed [CORR_W-1:0] sine_corr_q;
-  logic signed [CORR_W-1:0] cosine_corr_q;
-
-  // floor(delta * entry / 2^17), exact, since the low partial product only
-  // contributes through its bits above the split
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sine_corr_q   <= '0;
-      cosine_corr_q <= '0;
-    end else begin
-      sine_corr_q <= CORR_W'((PART_SUM_W'(sine_part_hi_q) + PART_SUM_W'(sine_part_lo_q >>> SPLIT))
-          >>> 8);
-      cosine_corr_q <= CORR_W'((PART_SUM_W'(cosine_part_hi_q)
-          + PART_SUM_W'(cosine_part_lo_q >>> SPLIT)) >>> 8);
+      sine_step_q <= sine_sum_q[PRODUCT_W-1:CUT] + sine_carry_q[PRODUCT_W-1:CUT];
+      cosine_step_q     <= cosine_sum_inverted[PRODUCT_W-1:CUT] + cosine_carry_inverted[PRODUCT_W-1:CUT];
+      sine_carry_in_q <= sine_carry_in;
+      cosine_carry_in_q <= cosine_carry_in;
     end
   end
 
@@ -144,12 +176,12 @@ module mbt_sincos
       sine_first_q   <= '0;
       cosine_first_q <= '0;
     end else begin
-      sine_first_q <= SINE_W'(($signed(
-          {1'b0, sine_q[3], 4'b1000}
-      ) + CORRECTED_W'(sine_corr_q)) >>> FRAC);
-      cosine_first_q <= SINE_W'(($signed(
-          {1'b0, cosine_q[3], 4'b1000}
-      ) - CORRECTED_W'(cosine_corr_q)) >>> FRAC);
+      sine_first_q <= SINE_W'({1'b0, sine_q[3]}) + SINE_W'($signed(
+          sine_step_q
+      )) + SINE_W'(sine_carry_in_q);
+      cosine_first_q <= SINE_W'({1'b0, cosine_q[3]}) + SINE_W'($signed(
+          cosine_step_q
+      )) + SINE_W'(cosine_carry_in_q);
     end
   end
 
