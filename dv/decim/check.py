@@ -20,6 +20,14 @@ EARLY_SETS = 2
 RESPONSE_ABS_TOL = 1e-5
 PASSBAND_DB_TOL = 0.001
 
+# Stage latencies (lane 7 in to lane 0 out), output lane spacing, set output
+COMP_LATENCY = 12
+COMP_SPACING = 3
+HALFBAND_LATENCY = 14
+HALFBAND_SPACING = 6
+HALFBAND_PASS = 49
+SET_LATENCY = 260
+
 failures = []
 
 
@@ -98,6 +106,65 @@ def output_instants(sets, hb_count, fir_decim):
     return n
 
 
+def input_completions(path):
+    """Clock of the lane 7 that completes each chain input instant, per run."""
+    runs = [[]]
+    clock = 0
+    staged = set()
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            clock += int(words[0])
+            kind = int(words[1])
+            if kind == dc.KIND_FLUSH:
+                runs.append([])
+                staged = set()
+            elif kind == dc.KIND_SAMPLE:
+                lane = int(words[2], 16)
+                staged.add(lane)
+                if lane == dc.LANES - 1:
+                    if len(staged) == dc.LANES:
+                        runs[-1].append(clock)
+                    staged = set()
+            clock += 1
+    return runs
+
+
+def check_latency(sets, model, out):
+    """set_o.valid against the lane 7 behind each set, from the stage latencies.
+
+    With H = 0 or 1 every stage runs on its own, so the latency is exact. The
+    engine of halfbands 2 to 6 adds up to one pass per halfband waiting ahead
+    of the one in question, so with H of 2 or more only bounds are checked.
+    """
+    info = model["info"]
+    hb, d = dc.effective(info["hb_count"], info["fir_decim"])
+    exact = COMP_LATENCY + 7 * COMP_SPACING
+    exact += hb * (HALFBAND_LATENCY + 7 * HALFBAND_SPACING)
+    exact += SET_LATENCY
+    slack = HALFBAND_PASS * sum(stage - 1 for stage in range(2, hb + 1))
+    completions = input_completions(out / "lane_in.txt")
+    start = 0
+    seen = []
+    for run, count in enumerate(model["run_sets"]):
+        instants = output_instants(count, info["hb_count"], info["fir_decim"])
+        for m in range(count):
+            if instants[m] >= len(completions[run]):
+                fail(f"run {run}: set {m} has no complete input instant {instants[m]}")
+                return
+            seen.append(sets[start + m]["cycle"] - completions[run][instants[m]])
+        start += count
+    if not seen:
+        return
+    low, high = min(seen), max(seen)
+    print(f"LATENCY H {hb} D {d}: lane 7 in to set_o.valid {low} to {high} clocks over "
+          f"{len(seen)} sets, specification {exact}" + (f" to {exact + slack}" if slack else ""))
+    if low < exact or high > exact + slack:
+        fail(f"set latency {low} to {high} clocks outside {exact} to {exact + slack}")
+
+
 def check_response(sets, info, coef):
     ratio = info["ratio"]
     rate = 600e6 / ratio
@@ -134,6 +201,8 @@ def main():
         model = ast.literal_eval((out / "model.txt").read_text())
         sets = read_sets(out / "set_out.txt")
         check_flags(sets, model)
+        if len(sets) == sum(model["run_sets"]):
+            check_latency(sets, model, out)
         info = model["info"]
         if info.get("response"):
             check_response(sets, info, model["coef"])

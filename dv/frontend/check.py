@@ -17,6 +17,7 @@ from mbt_model import signals as sg  # noqa: E402
 SPUR_TARGET_DBC = -110.0
 KAISER_BETA = 30.0
 CARRIER_GUARD_BINS = 16
+IDLE_BEFORE_CLOCK_0 = 4
 SAT_MIXER = 0
 SAT_COMB = 1
 SAT_GAIN = 2
@@ -46,11 +47,13 @@ def spur_dbc(z, guard=CARRIER_GUARD_BINS):
     """Largest spur relative to the carrier, windowed FFT, carrier lobe excluded."""
     n = len(z)
     spectrum = np.abs(np.fft.fft(z * windows.kaiser(n, KAISER_BETA)))
+    if np.isrealobj(z):
+        # One-sided levels: a real tone splits into two halves but DC and fs/2 do not
+        spectrum[1 : (n + 1) // 2] *= 2
+        spectrum[n // 2 + 1 :] = 0
     carrier = int(np.argmax(spectrum))
     keep = np.ones(n, dtype=bool)
     keep[(carrier + np.arange(-guard, guard + 1)) % n] = False
-    if np.isrealobj(z):
-        keep[(-carrier + np.arange(-guard, guard + 1)) % n] = False
     spur = int(np.argmax(np.where(keep, spectrum, 0)))
     level = 20 * np.log10(spectrum[spur] / spectrum[carrier])
     return level, carrier, spur
@@ -61,12 +64,16 @@ def check_phase(out, model, clocks):
     if not rows:
         return None
     theta = model["theta"]
+    restarts = [int(start) for start in model["starts"] if start > 0] + [-IDLE_BEFORE_CLOCK_0]
     errors = 0
     checked = 0
     for cycle_text, value_text in rows:
         cycle = int(cycle_text)
         source = cycle - nco.PHASE_OUT_DELAY
         if source >= clocks:
+            continue
+        # No value is specified while the sample behind it was still in reset
+        if any(start <= cycle < start + nco.PHASE_OUT_DELAY for start in restarts):
             continue
         expect = int(theta[source]) if source >= 0 else int(model["theta_before"])
         checked += 1
@@ -158,15 +165,15 @@ def check_sat(out, model):
     return pulses
 
 
-def check_probe(out, phase_rows, frequency):
+def check_probe(out, phase_rows, frequency, phase_word):
     rows = read_columns(out / "probe_out.txt", 2)
     if not rows or phase_rows is None:
         fail("no probe or phase capture for the spur test")
         return
     count = min(len(rows), len(phase_rows))
     theta = np.array([int(p[1], 16) for p in phase_rows[:count]], dtype=np.uint64)
-    cos = np.array([sg.to_signed(int(r[0], 16), 18) for r in rows[:count]], dtype=np.int64)
-    nsin = np.array([sg.to_signed(int(r[1], 16), 18) for r in rows[:count]], dtype=np.int64)
+    cos = np.array([sg.to_signed(int(r[0], 16), nco.SINE_W) for r in rows[:count]], dtype=np.int64)
+    nsin = np.array([sg.to_signed(int(r[1], 16), nco.SINE_W) for r in rows[:count]], dtype=np.int64)
     expect_cos, expect_nsin = nco.sincos(theta)
     differ = int(np.count_nonzero((cos != expect_cos) | (nsin != expect_nsin)))
     print(f"sine unit: {count} phases compared with the model, {differ} differ")
@@ -181,14 +188,15 @@ def check_probe(out, phase_rows, frequency):
     z = cos[16 : 16 + points] + 1j * nsin[16 : 16 + points]
     level, carrier, spur = spur_dbc(z)
     real_level, _, _ = spur_dbc(cos[16 : 16 + points].astype(np.float64))
-    print(f"SPUR NCO {frequency / 1e6:.6f} MHz: {level:.1f} dBc complex "
+    print(f"SPUR NCO {frequency / 1e6:.6f} MHz phase word {phase_word:06x}: "
+          f"{level:.1f} dBc complex "
           f"(carrier bin {carrier}, spur bin {spur}), {real_level:.1f} dBc cosine alone, "
           f"{points}-point FFT, Kaiser {KAISER_BETA:g}, target {SPUR_TARGET_DBC:.0f} dBc")
     if max(level, real_level) > SPUR_TARGET_DBC:
         fail(f"NCO spur {max(level, real_level):.1f} dBc is above the {SPUR_TARGET_DBC:.0f} dBc target")
 
 
-def check_cic_spur(out, frequency):
+def check_cic_spur(out, frequency, phase_word):
     rows = read_columns(out / "lane_out.txt", 3)
     lanes = {}
     for _cycle, lane, data in rows:
@@ -204,11 +212,56 @@ def check_cic_spur(out, frequency):
         z = i_data[skip : skip + points] + 1j * q_data[skip : skip + points]
         level, carrier, spur = spur_dbc(z)
         peak = np.abs(z).max() / 2**23
-        print(f"SPUR through CIC R = 16, channel {channel}, NCO {frequency / 1e6:.6f} MHz: "
+        print(f"SPUR through CIC R = 16, channel {channel}, NCO {frequency / 1e6:.6f} MHz "
+              f"phase word {phase_word:06x}: "
               f"{level:.1f} dBc (carrier bin {carrier}, spur bin {spur}, peak {peak:.3f} FS), "
               f"{points}-point FFT at 37.5 MS/s, target {SPUR_TARGET_DBC:.0f} dBc")
         if level > SPUR_TARGET_DBC:
             fail(f"channel {channel}: spur {level:.1f} dBc above target")
+
+
+def check_saturation_reach(model):
+    data = model["lane_data"]
+    comb = model["comb_sat"]
+    gain = model["gain_sat"]
+    reached = {"cic_comb": np.any(comb), "cic_gain high": np.any(gain & (data > 0)),
+               "cic_gain low": np.any(gain & (data < 0))}
+    print("saturation reached in the model: "
+          + ", ".join(f"{name} {int(np.count_nonzero(flag))}" for name, flag in
+                      (("cic_comb", comb), ("cic_gain high", gain & (data > 0)),
+                       ("cic_gain low", gain & (data < 0)))))
+    for name, hit in reached.items():
+        if not hit:
+            fail(f"the saturation stimulus does not reach {name} in the model")
+
+
+def check_reset(out, model, info):
+    """Nothing from before the reset may show after it."""
+    release = info["reset"] + info["hold"]
+    lane_clock = model["lane_clock"]
+    flagged = lane_clock[model["comb_sat"] | model["gain_sat"]]
+    before = flagged[flagged < info["reset"]]
+    after = flagged[flagged >= release]
+    print(f"reset in cycles {info['reset']} to {release - 1}: {len(before)} saturated lane "
+          f"samples before it, {len(after)} after it in the model")
+    if len(before) == 0:
+        fail("no saturation before the reset, so flags in flight are not exercised")
+    rows = read_columns(out / "sat_out.txt", 2)
+    late = [int(cycle) for cycle, _flags in rows if int(cycle) >= release]
+    if late and len(after) == 0:
+        fail(f"sat_o pulses after the reset, with none in the model: {late[:10]}")
+    rows = read_columns(out / "lane_out.txt", 3)
+    first = [int(cycle) for cycle, _lane, _data in rows if int(cycle) >= info["reset"]]
+    expect_first = [int(c) for c in lane_clock if c >= info["reset"]]
+    print(f"first lane after the reset in cycle {first[:1]}, model {expect_first[:1]}")
+    if first[:1] != expect_first[:1]:
+        fail("first lane sample after the reset differs from a fresh start")
+    status = read_columns(out / "status_out.txt", 5)
+    shown = {int(cycle): int(freq, 16) for cycle, freq, _rate, _hit, _gap in status}
+    window = [shown.get(cycle) for cycle in range(release, release + nco.STATUS_DELAY + 1)]
+    print(f"nco_status_o.freq from the release: {[f'{v:x}' if v is not None else None for v in window]}")
+    if window[:nco.STATUS_DELAY + 1] != [0] * (nco.STATUS_DELAY + 1):
+        fail("nco_status_o.freq is not zero in the first clocks after the reset")
 
 
 def main():
@@ -225,15 +278,18 @@ def main():
     try:
         phase_rows = check_phase(out, model, clocks)
         status_dumped = opts.test in ("phase_continuity", "clamp_limits", "clamp_release",
-                                      "valid_gaps")
+                                      "valid_gaps", "reset_traffic")
         check_status(out, model, clocks, status_dumped)
         check_sat(out, model)
-        if opts.test in ("spur_typical", "spur_worst"):
-            check_probe(out, phase_rows, info["frequency"])
-        if opts.test == "spur_cic":
-            check_cic_spur(out, info["frequency"])
-        if opts.test == "cic_saturation" and not (np.any(model["comb_sat"]) and np.any(model["gain_sat"])):
-            fail("the saturation stimulus does not reach both stages in the model")
+        phase_word = info.get("phase_word", 0)
+        if opts.test.startswith("spur_") and not opts.test.startswith("spur_cic"):
+            check_probe(out, phase_rows, info["frequency"], phase_word)
+        if opts.test.startswith("spur_cic"):
+            check_cic_spur(out, info["frequency"], phase_word)
+        if opts.test == "cic_saturation":
+            check_saturation_reach(model)
+        if opts.test == "reset_traffic":
+            check_reset(out, model, info)
     except (OSError, ValueError) as error:
         fail(f"capture unreadable: {error}")
 

@@ -16,6 +16,7 @@ from mbt_model import signals as sg  # noqa: E402
 EVENT_CFG = 0
 EVENT_NCO = 1
 EVENT_FLUSH = 2
+EVENT_RESET = 3
 
 FULL_SCALE = sg.ADC_MAX
 SPUR_POINTS = 65536
@@ -46,12 +47,22 @@ def write(n, mode=nco.LOAD, freq=None, rate=None):
 # Tests
 
 
-def spur_direct(generator, frequency):
+def spur_direct(generator, frequency, phase_word=0):
     clocks = SPUR_POINTS + 64
     words = constant_words(clocks, [FULL_SCALE, -FULL_SCALE - 1, FULL_SCALE, 0])
-    stim = fe.Stimulus(np.ones(clocks, int), words, cfg=[(0, fe.default_cfg(16))])
+    settings = fe.default_cfg(16, phase_word=phase_word)
+    stim = fe.Stimulus(np.ones(clocks, int), words, cfg=[(0, settings)])
     stim.writes[0] = write(0, freq=nco.freq_word(frequency))
-    return stim, {"frequency": frequency}
+    return stim, {"frequency": frequency, "phase_word": phase_word}
+
+
+# A tone of period N samples visits the same N phases over and over, so the
+# sine errors pile up in N lines instead of spreading. The level then depends
+# only on N and on where the phases fall in the table, not on which m/N it is.
+# A search with the model over every N up to 100 and phase offsets on the
+# phase-word grid (every offset for N up to 24) gives these as the worst.
+WORST_COMPLEX = (8, 0x19F01C)
+WORST_COSINE = (5, 0x0126D5)
 
 
 def test_spur_typical(generator):
@@ -59,9 +70,17 @@ def test_spur_typical(generator):
 
 
 def test_spur_worst(generator):
-    # Period of 12 samples: the sine hits 30 and 60 degrees, where the odd
-    # amplitude 2^17 - 1 leaves exactly half an LSB, so the rounding error is
-    # coherent instead of spread.
+    period, phase_word = WORST_COMPLEX
+    return spur_direct(generator, sg.FS / period, phase_word)
+
+
+def test_spur_worst_cos(generator):
+    period, phase_word = WORST_COSINE
+    return spur_direct(generator, sg.FS / period, phase_word)
+
+
+def test_spur_fs12(generator):
+    # 30 and 60 degrees, where an odd table amplitude would leave exact halves
     return spur_direct(generator, sg.FS / 12)
 
 
@@ -73,6 +92,25 @@ def test_spur_cic(generator):
     frequency = 1.2345678e6
     stim.writes[0] = write(0, freq=nco.freq_word(frequency))
     return stim, {"frequency": frequency, "ratio": ratio}
+
+
+def test_spur_cic_worst(generator):
+    # NCO at the worst spur frequency and phase, each channel a near-full-scale
+    # tone a little off the NCO so the carrier lands inside the CIC band. The
+    # ADC codes carry half an LSB of dither, because a bare 14-bit tone has
+    # harmonics that alias into the band near -108 dBc and would hide the NCO.
+    ratio = 16
+    period, phase_word = WORST_COMPLEX
+    clocks = (CIC_SPUR_POINTS + 16) * ratio
+    frequency = sg.FS / period
+    offsets = [1.2345678e6, -2.3456789e6, 0.3141593e6, 3.3e6]
+    channels = [sg.adc_words(sg.tone(clocks, frequency + offset, 0.99, 0.1 * c), dither=generator)
+                for c, offset in enumerate(offsets)]
+    stim = fe.Stimulus(np.ones(clocks, int), sg.stack_channels(*channels),
+                       cfg=[(0, fe.default_cfg(ratio, phase_word=phase_word))])
+    stim.writes[0] = write(0, freq=nco.freq_word(frequency))
+    return stim, {"frequency": frequency, "ratio": ratio, "phase_word": phase_word,
+                  "offsets": offsets}
 
 
 def test_phase_continuity(generator):
@@ -212,26 +250,82 @@ def test_cic_retune(generator):
 
 
 def test_cic_saturation(generator):
-    # A shift one above the host rule puts DC at exactly 2^26 in the last comb,
-    # which wraps. Single-sample dips then give comb values just under 2^26,
-    # which round up into the saturation limit.
+    # The host rule keeps the last comb below 2^26 - 2^9, so the comb flag
+    # needs a shift one above it (31 at R = 16), where a DC mixer output of
+    # exactly 65536 lands on 2^26 and wraps. The phase word 0xd722 gives
+    # cos = 262082, so the codes 4097 and 4096 mix to exactly 65536 and 65520.
+    # Single-sample dips to 4096 then leave comb values just under 2^26, and
+    # some of them round up into the saturation limit.
     ratio = 16
     clocks = ratio * 600
-    codes = np.full(clocks, 4096)
-    codes[generator.choice(clocks // 2, 80, replace=False)] = 4095
-    codes[clocks // 2 :] = FULL_SCALE
+    half = clocks // 2
+    phase_word = 0xD722
+    codes = np.full(clocks, 4097)
+    codes[generator.choice(half, 120, replace=False)] = 4096
+    codes[half:] = FULL_SCALE
     words = np.tile(sg.codes_to_words(codes)[:, None], (1, 4))
     words[:, 3] = sg.codes_to_words(np.full(clocks, -2000))
-    words[clocks // 2 :, 3] = sg.codes_to_words(np.full(clocks - clocks // 2, -FULL_SCALE - 1))
-    over = fe.FrontendCfg(cic_ratio=ratio, cic_shift=31, cic_gain=1 << 17)
+    words[half:, 3] = sg.codes_to_words(np.full(clocks - half, -FULL_SCALE - 1))
+    over = fe.FrontendCfg(cic_ratio=ratio, cic_shift=31, cic_gain=1 << 17, phase_word=phase_word)
     stim = fe.Stimulus(np.ones(clocks, int), words, cfg=[(0, over)])
+
     # Gain stage: a gain near 2 saturates both signs
-    later = clocks // 2
-    stim.flushes.append(later)
-    gained = fe.default_cfg(ratio)
+    stim.flushes.append(half)
+    gained = fe.default_cfg(ratio, phase_word=phase_word)
     gained.cic_gain = (1 << 18) - 1
-    stim.cfg.append((later, gained))
+    stim.cfg.append((half, gained))
     return stim, {"ratio": ratio}
+
+
+def test_reset_traffic(generator):
+    # Before the reset: full-scale DC on channel 0 with a gain near 2, so the
+    # cic_gain flag pulses, and the NCO ramps into the high limit so that a
+    # clamp trip is in flight. The reset comes in the middle of a lane burst,
+    # two clocks after the trip and with writes in the three clocks before it
+    # (none of them a frequency write after the trip, which would cancel it).
+    # After it: a smaller tone, a load in the first clock, valid gaps.
+    ratio = 16
+    hold = 7
+    reset = 150 * ratio - 1 + fe.LANE_LATENCY + 3
+    clocks = reset + hold + 300 * ratio
+    after = reset + hold
+
+    words = tone_words(clocks, generator)
+    words[:reset, 0] = sg.codes_to_words(np.full(reset, FULL_SCALE))
+    words[after:] = tone_words(clocks - after, generator, amplitude=0.3)
+    valid = np.ones(clocks, int)
+    valid[reset - 3] = 0
+    valid[reset - 1] = 0
+    for clock in generator.choice(np.arange(after + 40, clocks), 30, replace=False):
+        valid[int(clock)] = 0
+
+    high = nco.freq_word(3e6) & ~(GRID - 1)
+    low = -nco.freq_word(3e6) & ~(GRID - 1)
+    settings = limits_cfg(ratio, low, high)
+    settings.cic_gain = (1 << 18) - 1
+    settings.phase_word = 0x3A5C21
+    stim = fe.Stimulus(valid, words, cfg=[(0, settings)])
+    stim.writes[0] = write(0, freq=nco.freq_word(1e6), rate=0)
+
+    # Place the ramp so that the trip comes two clocks before the reset
+    trial = fe.Stimulus(valid[:reset], words[:reset], cfg=[(0, settings)],
+                        writes={0: stim.writes[0], 1000: write(0, freq=high - 40 * GRID,
+                                                               rate=STEEP)})
+    trip = fe.simulate(trial).trace.clamp_loads[0][2]
+    ramp = 1000 + (reset - 2) - trip
+    stim.writes[ramp] = write(0, freq=high - 40 * GRID, rate=STEEP)
+    stim.writes[reset - 3] = write(0, nco.ADD, freq=nco.freq_word(1e5), rate=12345)
+    stim.writes[reset - 2] = write(0, rate=-(1 << 20))
+    stim.writes[reset - 1] = write(0, nco.ADD, rate=-(1 << 22))
+
+    # Requests while in reset are ignored
+    stim.writes[after - 1] = write(0, freq=nco.freq_word(2e6), rate=1 << 24)
+    stim.flushes.append(after - 2)
+
+    stim.resets.append((reset, hold))
+    stim.writes[after] = write(0, freq=nco.freq_word(2.5e6), rate=nco.rate_word(1e9))
+    stim.writes[after + 3000] = write(0, nco.ADD, freq=nco.freq_word(-2e5))
+    return stim, {"ratio": ratio, "reset": reset, "hold": hold, "trip": reset - 2}
 
 
 def test_flush(generator):
@@ -283,6 +377,8 @@ def write_files(stim, result, info, out):
                        command.freq, command.rate, 0))
     for clock in stim.flushes:
         events.append((clock, EVENT_FLUSH, 0, 0, 0, 0, 0, 0))
+    for clock, hold in stim.resets:
+        events.append((clock, EVENT_RESET, hold, 0, 0, 0, 0, 0))
     events.sort(key=lambda e: (e[0], e[1]))
     with open(out / "events.txt", "w", encoding="ascii") as handle:
         for e in events:
@@ -310,6 +406,7 @@ def write_files(stim, result, info, out):
         gain_sat=np.array([s.gain_sat for s in result.lanes], dtype=bool),
         mixer_sat=np.array(result.mixer_sat, dtype=bool),
         clocks=np.int64(stim.clocks),
+        starts=np.array(result.starts, dtype=np.int64),
         info=np.array(repr(info)),
     )
 

@@ -5,6 +5,7 @@ module tb_frontend;
   localparam int unsigned EVENT_CFG = 0;
   localparam int unsigned EVENT_NCO = 1;
   localparam int unsigned EVENT_FLUSH = 2;
+  localparam int unsigned EVENT_RESET = 3;
   localparam int unsigned ADC_LINE_W = 4 + CHANNELS * ADC_WORD_W;
 
   logic clk = 1'b0;
@@ -76,6 +77,7 @@ module tb_frontend;
   int unsigned lanes_expected;
   int unsigned max_errors_shown;
   int unsigned timing_errors;
+  longint unsigned reset_left;
 
   // Next event
   bit event_pending;
@@ -133,6 +135,10 @@ module tb_frontend;
           nco_cmd.rate    = event_field[4][RATE_W-1:0];
         end
         EVENT_FLUSH: flush = 1'b1;
+        EVENT_RESET: begin
+          rst_n = 1'b0;
+          reset_left = event_field[0];
+        end
         default: begin
           $display("ERROR: events.txt: unknown kind %0d at cycle %0d", event_kind, cycle);
           errors++;
@@ -250,6 +256,7 @@ module tb_frontend;
     lanes_expected = 0;
     max_errors_shown = 20;
     timing_errors = 0;
+    reset_left = 0;
     adc_done = 1'b0;
     cycle = 0;
     running = 1'b0;
@@ -293,6 +300,11 @@ module tb_frontend;
     repeat (4) @(negedge clk);
     running = 1'b1;
     while (!adc_done || event_pending) begin
+      // Reset in traffic: held for the given number of clocks, released at a negedge
+      if (reset_left > 0) begin
+        reset_left--;
+        if (reset_left == 0) rst_n = 1'b1;
+      end
       apply_events();
       apply_adc();
       @(negedge clk);

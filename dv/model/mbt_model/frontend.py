@@ -54,6 +54,7 @@ class Stimulus:
     writes: dict = field(default_factory=dict)  # clock -> nco.NcoWrite
     cfg: list = field(default_factory=list)  # (clock, FrontendCfg), sorted, first at 0
     flushes: list = field(default_factory=list)  # clocks with flush_i high
+    resets: list = field(default_factory=list)  # (first clock, clocks held) with rst_ni low
 
     @property
     def clocks(self):
@@ -90,6 +91,7 @@ class Result:
     mixer_q: np.ndarray
     mixer_sat: np.ndarray
     valid_clocks: np.ndarray
+    starts: list = field(default_factory=lambda: [0])  # first clock of every run out of reset
 
 
 def _integrate(values, width):
@@ -124,8 +126,70 @@ def cic_lane(x, shift, ratio, gain):
     return lane, np.asarray(comb_flag, bool), np.asarray(gain_flag, bool)
 
 
+def _segment(stimulus, first, end):
+    """The part of a stimulus from clock ``first`` to ``end``, renumbered from 0."""
+    table = stimulus.cfg_at()
+    cfg = [(0, table[first])] + [(n - first, c) for n, c in stimulus.cfg if first < n < end]
+    writes = {n - first: w for n, w in stimulus.writes.items() if first <= n < end}
+    flushes = [n - first for n in stimulus.flushes if first <= n < end]
+    return Stimulus(np.asarray(stimulus.valid)[first:end], np.asarray(stimulus.words)[first:end],
+                    writes, cfg, flushes)
+
+
+def _simulate_resets(stimulus):
+    """A reset clears every register, so each run out of reset starts like clock 0.
+
+    In the clocks held in reset the trace reads zero. Whatever a run had in
+    flight when its reset came (lanes, clamp loads, status and gap pulses) is
+    lost.
+    """
+    clocks = stimulus.clocks
+    bounds = []
+    first = 0
+    for clock, hold in sorted(stimulus.resets):
+        bounds.append((first, clock))
+        first = clock + hold
+    bounds.append((first, clocks))
+
+    zeros = [np.zeros(clocks, dtype=object) for _ in range(4)]
+    for array in zeros:
+        array[:] = 0
+    phi, freq, rate, theta = zeros
+    lanes, loads, hits, gaps = [], [], [], []
+    mixer = {"i": [], "q": [], "sat": [], "clocks": []}
+    theta_before = 0
+    for first, end in bounds:
+        if end <= first:
+            continue
+        part = simulate(_segment(stimulus, first, end))
+        trace = part.trace
+        if first == 0:
+            theta_before = trace.theta_before
+        phi[first:end] = trace.phi
+        freq[first:end] = trace.freq
+        rate[first:end] = trace.rate
+        theta[first:end] = trace.theta
+        loads += [(n + first, side, trip + first) for n, side, trip in trace.clamp_loads]
+        hits += [n + first for n in trace.clamp_hits if n + first < end]
+        gaps += [n + first for n in trace.gap_pulses if n + first < end]
+        for sample in part.lanes:
+            if sample.clock + first < end:
+                sample.clock += first
+                lanes.append(sample)
+        mixer["i"].append(part.mixer_i)
+        mixer["q"].append(part.mixer_q)
+        mixer["sat"].append(part.mixer_sat)
+        mixer["clocks"].append(part.valid_clocks + first)
+    trace = nco.NcoTrace(phi, freq, rate, theta, loads, hits, gaps, theta_before)
+    return Result(trace, lanes, np.concatenate(mixer["i"]), np.concatenate(mixer["q"]),
+                  np.concatenate(mixer["sat"]), np.concatenate(mixer["clocks"]),
+                  [first for first, end in bounds if end > first])
+
+
 def simulate(stimulus, start=None):
     """Run the front end; returns the NCO trace and every lane sample on lane_o."""
+    if stimulus.resets:
+        return _simulate_resets(stimulus)
     clocks = stimulus.clocks
     cfg = stimulus.cfg_at()
     phase_words = np.array([c.phase_word for c in cfg] + [cfg[-1].phase_word] * 4, dtype=np.int64)

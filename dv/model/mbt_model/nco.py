@@ -16,11 +16,11 @@ FREQ_W = 64
 FREQ_FRAC_W = 16
 RATE_W = 32
 PHASE_WORD_W = 24
-SINE_W = 18
+SINE_W = 19
 TABLE_SIZE = 512
-TABLE_AMPLITUDE = (1 << 17) - 1
+TABLE_AMPLITUDE = (1 << 18) - 6
 MIX_W = 18
-MIX_SHIFT = 13
+MIX_SHIFT = 14
 
 PHASE_MASK = (1 << PHASE_W) - 1
 FREQ_MASK = (1 << FREQ_W) - 1
@@ -219,7 +219,7 @@ def steady_theta(clocks, freq, phi0=0, phase_word=0, valid=None):
 
 
 def sine_table():
-    """Quarter-wave table T[k], 17-bit magnitudes sampled at interval middles."""
+    """Quarter-wave table T[k], 18-bit magnitudes sampled at interval middles."""
     k = np.arange(TABLE_SIZE, dtype=np.float64)
     return np.round(TABLE_AMPLITUDE * np.sin(np.pi / 2 * (k + 0.5) / TABLE_SIZE)).astype(np.int64)
 
@@ -228,7 +228,7 @@ TABLE = sine_table()
 
 
 def sincos(theta):
-    """(cos, -sin) as 18-bit signed integers for an array of 48-bit phases."""
+    """(cos, -sin) as 19-bit signed integers for an array of 48-bit phases."""
     theta = np.asarray(theta, dtype=np.uint64)
     quadrant = (theta >> np.uint64(46)).astype(np.int64) & 3
     address = (theta >> np.uint64(37)).astype(np.int64) & 511
