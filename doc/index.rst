@@ -10,6 +10,9 @@ Mashhad-BTR
    decimation
    tracking
    acquisition
+   holdover
+   measurement
+   records
    control
    verification
    design_review
