@@ -170,6 +170,79 @@ def interval_truth(truth, ends, interval_log2):
             yield k, span[0]
 
 
+def unlimited_rate(v, samples):
+    width, recip = model.reciprocal(samples)
+    return ((v >> 32) * recip >> (width - 1)) + ((v & 0xFFFFFFFF) * recip >> (31 + width))
+
+
+def limits_hit(settings, state, record):
+    """Which results of one interval leave their format, recomputed without limits."""
+    f, v, r_out, t_ref, fresh = state
+    samples = settings["loop_decim"] << settings["interval_log2"]
+    t_mid = record["t_ref"]
+    if fresh:
+        predicted = f + r_out * model.signed((t_mid - t_ref) & model.TIME_MASK, 33)
+    else:
+        predicted = f + v
+    hits = set()
+    if not model.FREQ_MIN <= predicted <= model.FREQ_MAX:
+        hits.add("prediction high" if predicted > 0 else "prediction low")
+    predicted = min(max(predicted, model.FREQ_MIN), model.FREQ_MAX)
+    frequency = predicted
+    if record["qualified"] and fresh:
+        frequency, v = record["z"], record["rbar"] * samples
+    elif record["qualified"]:
+        error = record["z"] - predicted
+        frequency = predicted + (error >> settings["alpha_shift"])
+        v = v + (error >> settings["beta_shift"])
+    if not model.FREQ_MIN <= frequency <= model.FREQ_MAX:
+        hits.add("frequency")
+    if not model.FREQ_MIN <= v <= model.FREQ_MAX:
+        hits.add("v")
+    v = min(max(v, model.FREQ_MIN), model.FREQ_MAX)
+    if not record["fresh"]:
+        rate = unlimited_rate(v, samples)
+        if rate > model.RATE_MAX:
+            hits.add("rate high")
+        elif rate < model.RATE_MIN:
+            hits.add("rate low")
+    return hits
+
+
+def check_saturation(settings, samples, expected, updates, out, report):
+    seed = next(n for n, sample in enumerate(samples) if sample["seed"]) + 1
+    state = (samples[seed]["freq"], 0, samples[seed]["rate"],
+             (seed * settings["loop_decim"]) & model.TIME_MASK, True)
+    pulses = [int(words[11]) for words in rows(out / "updates.txt")]
+    seen = {}
+    cleared = 0
+    for k, (record, got) in enumerate(zip(expected, updates)):
+        hits = limits_hit(settings, state, record)
+        state = (record["freq"], record["v"], record["rate"], record["t_ref"], record["fresh"])
+        for name in hits:
+            seen[name] = seen.get(name, 0) + 1
+        report.expect(got["sat"] == bool(hits),
+                      f"update {k}: sat {got['sat']} ({pulses[k]} clocks), limits hit {sorted(hits)}")
+        if "rate high" in hits:
+            report.expect(got["rate"] == model.RATE_MAX, f"update {k}: rate {got['rate']}, not the top")
+        if "rate low" in hits:
+            report.expect(got["rate"] == model.RATE_MIN,
+                          f"update {k}: rate {got['rate']}, not the bottom")
+        if k and updates[k - 1]["sat"] and not got["sat"]:
+            cleared += 1
+        if k == 0:
+            report.expect("prediction high" in hits and got["freq"] == model.FREQ_MAX,
+                          f"interval of the seed: frequency {got['freq']}, limits hit {sorted(hits)}")
+    print(f"limits hit over {len(updates)} updates: "
+          + ", ".join(f"{name} {count}" for name, count in sorted(seen.items())))
+    print(f"sat high on {sum(u['sat'] for u in updates)} updates, at most {max(pulses)} clocks "
+          f"per update, low again after {cleared} of its runs")
+    for name, least in (("rate high", 3), ("rate low", 3), ("prediction high", 2),
+                        ("prediction low", 1)):
+        report.expect(seen.get(name, 0) >= least, f"{name} hit {seen.get(name, 0)} times")
+    report.expect(cleared >= 2, f"sat fell back only {cleared} times")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -302,6 +375,8 @@ def main():
             report.expect(abs(rate + 2000.0) <= 2.0, f"rate {rate:.2f} Hz/s")
             report.expect(abs(freq_error) <= 1.0, f"frequency {freq_error:.3f} Hz off")
             report.expect(all(u["fresh"] for j, u in after if j < k), "not fresh before loading")
+    elif args.test == "rate_saturation":
+        check_saturation(settings, samples, expected_updates, updates, out, report)
     else:
         print(f"ERROR: no checks for {args.test}")
         return 1

@@ -197,6 +197,24 @@ def verify_seed(seed, rng):
     return settings, scenario, {"second_seed": second}
 
 
+def rate_saturation(seed, rng):
+    # Frequency jumps of 250 MHz or less make the rate estimate overshoot the rate_t range.
+    # The start and the jumps keep every prediction error within freq_t.
+    settings = base_settings(seed)
+    settings.update(beta_shift=3)
+    settings["bw_db"] = model.bw_db_word(5000.0, 0)
+    interval = 1 << settings["interval_log2"]
+    scenario = Scenario(settings, 66 * interval / 5000.0, rng)
+    scenario.start_hz = 299.6e6
+    scenario.rate_hz[:30] = 5e6
+    scenario.events[20] = 1
+    jumps = {6: 50e6, 20: 299.99e6, 30: 50e6, 42: -200e6, 56: -299.99e6}
+    for number, hz in jumps.items():
+        scenario.jumps[number * interval + 300] = hz
+    settings["nco_start"] = model.hz_to_freq(scenario.start_hz)
+    return settings, scenario, {"jumps": sorted(scenario.jumps)}
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -206,6 +224,7 @@ TESTS = {
     "drift_timeout": drift_timeout,
     "scintillation": scintillation,
     "verify_seed": verify_seed,
+    "rate_saturation": rate_saturation,
 }
 
 

@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Checks tracking bench results against the model."""
+
+import argparse
+import bisect
+import json
+import math
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
+from mbt_model import track  # noqa: E402
+
+PHASE_TOLERANCE = 0.10
+MAX_SHOWN = 12
+
+
+class Failure(Exception):
+    pass
+
+
+def read_rows(path, width, minimum=None):
+    if not path.exists():
+        raise Failure(f"missing {path.name}")
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        if len(words) != width and not (minimum and len(words) >= minimum):
+            raise Failure(f"{path.name}:{number}: {len(words)} fields, expected {width}")
+        rows.append([int(w) for w in words])
+    return rows
+
+
+def read_stats(path):
+    if not path.exists():
+        raise Failure(f"missing {path.name}")
+    stats = {}
+    for line in path.read_text().splitlines():
+        key, value = line.split()
+        stats[key] = float(value)
+    return stats
+
+
+class Schedule:
+    """Mode, load, freeze and AGC reset events by loop sample."""
+
+    def __init__(self, events):
+        self.events = sorted(events, key=lambda e: e[0])
+        self.position = 0
+        self.mode = track.TRK_OFF
+        self.frozen = False
+
+    def advance(self, sample, loop, agc):
+        """Apply every event with an index up to and including ``sample``."""
+        changed = False
+        while self.position < len(self.events) and self.events[self.position][0] <= sample:
+            index, kind, value, extra = self.events[self.position]
+            self.position += 1
+            if kind == "mode":
+                self.mode = int(value)
+                if extra == "load":
+                    loop.load()
+                loop.mode_seen(self.mode)
+                changed = True
+            elif kind == "freeze":
+                self.frozen = int(value) != 0
+            elif kind == "agc_reset" and agc is not None:
+                agc.reset()
+        return changed
+
+
+class LimitSchedule(Schedule):
+    """Also hands register writes of the limits to the model's settings."""
+
+    def __init__(self, events):
+        super().__init__(events)
+        self.writes = [e for e in self.events if e[1] == "setting"]
+        self.applied = 0
+
+    def advance(self, sample, loop, agc):
+        while self.applied < len(self.writes) and self.writes[self.applied][0] <= sample:
+            _, _, name, value = self.writes[self.applied]
+            loop.cfg[name] = int(value)
+            self.applied += 1
+        return super().advance(sample, loop, agc)
+
+
+def replay(out, expect):
+    cfg = expect["cfg"]
+    if not cfg.get("trace_sums", 1):
+        print("replay not run: this run did not trace its sums")
+        return []
+    sums = read_rows(out / "sums.txt", 7)
+    writes = read_rows(out / "writes.txt", 10)
+    status = read_rows(out / "status.txt", 8)
+    schedule = (LimitSchedule if expect["test"] == "track_limits" else Schedule)(expect["events"])
+    loop = track.Loop(cfg)
+    agc = track.Agc(cfg) if cfg.get("use_agc") else None
+    gains = []
+    expected_writes = []
+    reports = []
+    problems = []
+
+    mode_changes = sorted(e[0] for e in expect["events"] if e[1] == "mode")
+    for position, (cycle, sample, _, k, re, im, gain) in enumerate(sums):
+        length = 1 << k
+        start = sample - length + 1
+        schedule.advance(start, loop, agc)
+        start_mode = schedule.mode
+        quiet = not schedule.advance(sample, loop, agc)
+        end_mode = schedule.mode
+        loop.mode_seen(end_mode)
+        if agc is not None:
+            gains.append([sample, agc.gain, gain, None])
+        index = len(expected_writes)
+        status_freq = writes[index][8] if index < len(writes) else 0
+        status_rate = writes[index][9] if index < len(writes) else 0
+        write, report = loop.sum_done(re, im, k, start_mode, end_mode, status_freq, status_rate)
+        if agc is not None:
+            agc.detect(re, im, k, schedule.frozen)
+            gains[-1][3] = agc.gain
+        if write is not None:
+            expected_writes.append(write)
+            following = sums[position + 1][1] if position + 1 < len(sums) else math.inf
+            later = bisect.bisect_left(mode_changes, sample + 1)
+            report["quiet"] = quiet and not (later < len(mode_changes) and mode_changes[later] <= following)
+            report["sum_cycle"] = cycle
+            report["next_sum_cycle"] = sums[position + 1][0] if position + 1 < len(sums) else math.inf
+            report["mode"] = start_mode
+            reports.append(report)
+
+    # writes
+    mismatches = 0
+    for index, (want, got) in enumerate(zip(expected_writes, writes)):
+        seen = (got[6], got[7])
+        form = (got[3], got[4], got[5])
+        if seen != want or form != (0, 1, 1):
+            mismatches += 1
+            if mismatches <= MAX_SHOWN:
+                problems.append(f"write {index} at sample {got[1]}: freq {got[6]} rate {got[7]} "
+                                f"mode/freq_en/rate_en {form}, model freq {want[0]} rate {want[1]}")
+    if len(writes) != len(expected_writes):
+        problems.append(f"{len(writes)} writes, model {len(expected_writes)}")
+    print(f"writes: {min(len(writes), len(expected_writes))} compared, {mismatches} differ")
+
+    # status after each update, taken just before the next sum comes out
+    status_cycles = [row[0] for row in status]
+    status_mismatches = 0
+    compared = 0
+    for index, report in enumerate(reports):
+        if index >= len(writes):
+            break
+        first = bisect.bisect_left(status_cycles, report["sum_cycle"])
+        last = bisect.bisect_left(status_cycles, report["next_sum_cycle"])
+        if last == 0 or not report["quiet"]:
+            continue
+        row = status[last - 1]
+        compared += 1
+        fields = {"fll_converged": row[2], "handover_done": row[3], "pll_locked": row[4],
+                  "lock_metric": row[6], "phase_error": row[7]}
+        wanted = {"fll_converged": int(report["fll_converged"]),
+                  "handover_done": int(report["handover_done"] and report["mode"] == track.TRK_PLL),
+                  "pll_locked": int(report["pll_locked"]), "lock_metric": report["lock_metric"],
+                  "phase_error": report["phase_error"]}
+        wrong = [f"{key} {fields[key]} (model {wanted[key]})" for key in fields if fields[key] != wanted[key]]
+        sat_seen = any(r[5] for r in status[first:last])
+        if sat_seen != report["sat"]:
+            wrong.append(f"integrator_sat {int(sat_seen)} (model {int(report['sat'])})")
+        if wrong:
+            status_mismatches += 1
+            if status_mismatches <= MAX_SHOWN:
+                problems.append(f"status after update {index}: " + ", ".join(wrong))
+    print(f"status: {compared} updates compared, {status_mismatches} differ")
+
+    # AGC: gain per sum and every lane of every set
+    if agc is not None:
+        problems += check_agc(out, expect, gains)
+    return problems
+
+
+def check_agc(out, expect, gains):
+    cfg = expect["cfg"]
+    problems = []
+    gain_mismatch = [g for g in gains if g[1] != g[2]]
+    print(f"agc: {len(gains)} gains at sum ends compared, {len(gain_mismatch)} differ")
+    for sample, want, got, _ in gain_mismatch[:MAX_SHOWN]:
+        problems.append(f"agc gain at the sum ending at sample {sample}: {got}, model {want}")
+
+    rows = read_rows(out / "agc.txt", 5 + 16)
+    model = track.Agc(cfg)
+    lane_mismatch = 0
+    position = 0
+    for row in rows:
+        sample, gain = row[1], row[2]
+        while position < len(gains) and gains[position][0] < sample:
+            position += 1
+        g = gains[position][1] if position < len(gains) else gains[-1][3]
+        if g != gain:
+            lane_mismatch += 1
+            if lane_mismatch <= MAX_SHOWN:
+                problems.append(f"agc gain of set {sample}: {gain}, model {g}")
+            continue
+        flag = False
+        for c in range(4):
+            x_re, x_im, y_re, y_im = row[5 + 4 * c: 9 + 4 * c]
+            want_re, limited_re = model.apply(x_re, g)
+            want_im, limited_im = model.apply(x_im, g)
+            flag |= limited_re or limited_im
+            if (y_re, y_im) != (want_re, want_im):
+                lane_mismatch += 1
+                if lane_mismatch <= MAX_SHOWN:
+                    problems.append(f"agc set {sample} channel {c}: {y_re} {y_im}, "
+                                    f"model {want_re} {want_im} (gain {g})")
+        if bool(row[4]) != flag:
+            lane_mismatch += 1
+            if lane_mismatch <= MAX_SHOWN:
+                problems.append(f"agc set {sample}: flags.agc {row[4]}, model {int(flag)}")
+    print(f"agc: {len(rows)} sets compared lane by lane, {lane_mismatch} differ")
+    return problems
+
+
+def hz(word):
+    return track.freq_word_to_hz(word)
+
+
+def outcome(out, expect):
+    cfg = expect["cfg"]
+    test = expect["test"]
+    stats = read_stats(out / "phase_stats.txt")
+    status = read_rows(out / "status.txt", 8)
+    writes = read_rows(out / "writes.txt", 10)
+    problems = []
+    error_hz = hz(stats["nco_freq"] - stats["carrier_freq"])
+    last = status[-1] if status else None
+    print(f"{test}: final NCO {error_hz:+.4f} Hz from the carrier, "
+          f"{int(stats['writes'])} writes, {int(stats['sums'])} sums")
+
+    if "final_hz" in expect and abs(error_hz) > expect["final_hz"]:
+        problems.append(f"final frequency error {error_hz:+.3f} Hz beyond {expect['final_hz']} Hz")
+    if test == "fll_pullin":
+        if last is None or not last[2]:
+            problems.append("fll_converged is not set at the end")
+        first = next((row for row in status if row[2]), None)
+        if first:
+            print(f"fll_pullin: fll_converged set at sample {first[1]}")
+    if expect.get("locked") and (last is None or not last[4]):
+        problems.append("pll_locked is not set at the end")
+    if test == "handover" and (last is None or not last[3]):
+        problems.append("handover_done is not set at the end")
+    if test == "integrator_sat":
+        pulses = sum(1 for row in status if row[5])
+        print(f"integrator_sat: {pulses} clocks with the flag")
+        if not pulses:
+            problems.append("integrator_sat never pulsed")
+        if any(row[6] > cfg["limit_hi"] or row[6] < cfg["limit_lo"] for row in writes):
+            problems.append("a write lies outside the tracking limits")
+    if test == "lock_detect":
+        sequence = []
+        for row in status:
+            state = bool(row[4])
+            if not sequence or sequence[-1] != state:
+                sequence.append(state)
+        if sequence and not sequence[0]:
+            sequence = sequence[1:]
+        print(f"lock_detect: pll_locked went {' -> '.join(str(int(s)) for s in sequence)}")
+        if sequence[:3] != [True, False, True]:
+            problems.append("pll_locked did not go locked, unlocked, locked")
+    if test == "owner_load":
+        loads = [e[0] for e in expect["events"] if e[1] == "mode" and e[3] == "load"]
+        for load in loads[1:]:
+            first = next((row for row in writes if row[1] >= load), None)
+            if first is None:
+                problems.append(f"no write after the load at sample {load}")
+                continue
+            jump = hz(first[6] - first[8])
+            print(f"owner_load: first write after the load at {load} is {jump:+.4f} Hz from the NCO, "
+                  f"rate {first[7]} (NCO {first[9]})")
+    if test == "track_limits":
+        problems += limit_checks(expect, writes, status)
+    if test.startswith("agc"):
+        agc_rows = read_rows(out / "agc.txt", 21)
+        powers = []
+        for row in read_rows(out / "sums.txt", 7)[-8:]:
+            powers.append(track.agc_detector(row[4], row[5], row[3]) / 256.0)
+        print(f"{test}: carrier power after the AGC over the last sums {min(powers):.2f} to "
+              f"{max(powers):.2f} (target {cfg['agc_target'] / 256:.2f}), {len(agc_rows)} sets")
+        if test == "agc_freeze":
+            frozen = [row[2] for row in agc_rows if row[3]]
+            if len(set(frozen)) > 1:
+                problems.append("the gain moved while frozen")
+    return problems
+
+
+# Time after each handover in which the carrier is still well inside the limits
+LIMIT_CLEAR_SAMPLES = 20_000
+
+
+def limit_checks(expect, writes, status):
+    problems = []
+    for number, phase in enumerate(expect["phases"]):
+        low, high, load, end = phase["limit_lo"], phase["limit_hi"], phase["load"], phase["end"]
+        side = high if phase["side"] == "hi" else low
+        name = f"phase {number} ({hz(low) / 1e6:+.1f} to {hz(high) / 1e6:+.1f} MHz)"
+        ours = [row for row in writes if load <= row[1] < end]
+        stray = [row for row in writes if phase["begin"] <= row[1] < load]
+        pulses = [row for row in status if row[5] and load <= row[1] < end]
+        outside = [row for row in ours if not low <= row[6] <= high]
+        pinned = [row for row in ours if row[6] == side]
+        early = load + LIMIT_CLEAR_SAMPLES
+        print(f"track_limits {name}: {len(ours)} writes, {len(pinned)} at the "
+              f"{'upper' if phase['side'] == 'hi' else 'lower'} limit, {len(pulses)} integrator_sat "
+              f"pulses, last write {hz(ours[-1][6]) if ours else float('nan'):+.2f} Hz "
+              f"rate {ours[-1][7] if ours else 0}")
+        if not ours:
+            problems.append(f"{name}: no writes")
+            continue
+        if stray:
+            problems.append(f"{name}: {len(stray)} writes while the loop was off")
+        for row in outside[:MAX_SHOWN]:
+            problems.append(f"{name}: write at sample {row[1]} is {row[6]}, outside [{low}, {high}]")
+        if not pinned:
+            problems.append(f"{name}: no write reached the {phase['side']} limit")
+        if not pulses:
+            problems.append(f"{name}: integrator_sat never pulsed")
+        if any(row[1] < early for row in pulses) or any(row[1] < early for row in pinned):
+            problems.append(f"{name}: limited within {LIMIT_CLEAR_SAMPLES} samples of the handover, "
+                            f"while the carrier was still 200 Hz or more inside")
+        # with no proportional term the write is nu itself, and a limited nu clears the rate
+        if phase["mode"] == track.TRK_FLL:
+            moving = [row for row in pinned if row[7] != 0]
+            if moving:
+                problems.append(f"{name}: {len(moving)} writes at the limit with a nonzero rate, "
+                                f"first at sample {moving[0][1]} rate {moving[0][7]}")
+    return problems
+
+
+def phase_noise(out, expect):
+    stats = read_stats(out / "phase_stats.txt")
+    if stats["count"] <= 0:
+        raise Failure("no phase error samples measured")
+    ratio = stats["mean_square"] / expect["theory"]
+    rms_deg = math.degrees(math.sqrt(stats["mean_square"]))
+    theory_deg = math.degrees(math.sqrt(expect["theory"]))
+    print(f"RESULT {expect['test']}: C/N0 {expect['cn0']} dB-Hz, loop rate "
+          f"{expect['design']['loop_rate']:.0f} SPS, PLL M = {1 << expect['cfg']['pll_sum_log2']}, "
+          f"Bn T = {expect['bn_t']:.4f}, {int(stats['count'])} loop samples measured, "
+          f"RMS {rms_deg:.3f} deg against theory {theory_deg:.3f} deg, "
+          f"variance ratio {ratio:.3f} (target 1 +/- {PHASE_TOLERANCE}), "
+          f"expected statistical spread of the ratio +/- {expect['spread']:.3f}, "
+          f"mean {math.degrees(stats['mean']):+.3f} deg")
+    if abs(ratio - 1.0) > PHASE_TOLERANCE:
+        return [f"variance ratio {ratio:.3f} outside 1 +/- {PHASE_TOLERANCE}"]
+    return []
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    opts = parser.parse_args()
+    out = Path(opts.out)
+    expect = json.loads((out / "expect.json").read_text())
+    try:
+        if opts.test.startswith("pn_"):
+            problems = replay(out, expect) + phase_noise(out, expect)
+        else:
+            problems = replay(out, expect)
+            problems += outcome(out, expect)
+    except Failure as problem:
+        print(f"{opts.test}: {problem}")
+        return 1
+    for line in problems:
+        print(line)
+    print(f"{opts.test}: {len(problems)} problems")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
