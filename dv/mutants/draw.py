@@ -103,7 +103,7 @@ def main():
 
     pool = [c for c in candidates() if c[0] in opts.units and (c[2], c[4]) not in taken]
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
     for unit, kind, count in [(u, k, n) for u in opts.units
                               for k, n in (("control", opts.control), ("data", opts.data))]:
         keyed = {f"{c[2]}:{c[3]}": c for c in pool if c[0] == unit and c[1] == kind}
