@@ -263,11 +263,16 @@ consecutive updates that pass and clears on one that fails. It stops at
 ``D >= fll_conv_dwell``. A, D and the first-sample flag are cleared when the
 mode is not ``TRK_FLL`` and on ``ctrl_i.load``.
 
+One update of A and D takes three clocks (the shifted difference, the add, and
+the test on the new A), so ``fll_converged`` moves ``FLL_STATUS_LATENCY``
+clocks after the last set of the sum (see `Latency`_). A clear in between
+drops the update.
+
 Lock detection
 --------------
 
 Lock uses the normalized in-phase component of the PLL sums, which is the
-cosine of their angle (I / |s|). For every PLL update the detector does
+cosine of their angle (``I / |s|``). For every PLL update the detector does
 
 ``L = L + ((cos[n] * 2^7 - L) >>> lock_avg_shift)``
 
@@ -276,6 +281,11 @@ where L is 24-bit signed in Q2.22. ``status_o.lock_metric = L >>> 7`` (Q1.15).
 cleared on one where ``lock_metric < unlock_thresh``, both thresholds being
 Q1.15 two's complement. L and the flag are cleared whenever the mode is not
 ``TRK_PLL`` and on ``ctrl_i.load``.
+
+The detector also takes three clocks per update: the shifted difference, the
+add into L, and the threshold test on the new metric. ``lock_metric`` therefore
+moves ``LOCK_METRIC_LATENCY`` clocks after the last set of the sum and
+``pll_locked`` one clock later (see `Latency`_).
 
 Without noise and at zero phase error the metric settles at 32,767. For a phase
 error with variance sigma^2 (rad^2) its mean is about exp(-sigma^2 / 2), so
@@ -514,7 +524,7 @@ pll_third_order        0
 handover_updates       0                              see rule 6
 fll_conv_thresh        4295                           4 Hz
 fll_avg_shift          6 at 40 dB-Hz, 4 at 50 dB-Hz
-fll_conv_dwell         128 at 40 dB-Hz, 32 at 50 dB-Hz
+fll_conv_dwell         128 (40 dB-Hz), 32 (50 dB-Hz)
 lock_thresh            27853                          0.85
 unlock_thresh          19661                          0.60
 lock_avg_shift         4
@@ -710,15 +720,18 @@ limit_lo, limit_hi     64      tracking limits, the same values as the NCO clamp
 Latency
 -------
 
-=====================================================  =================
+=====================================================  ==========================
 Path                                                   Clocks
-=====================================================  =================
+=====================================================  ==========================
 last set of a sum to ``sum_o.valid``                   SUM_LATENCY = 2
 last set of a sum to ``nco_cmd_o.valid``               TRACK_LATENCY = 56
 ``nco_status_i`` sampled to ``nco_cmd_o.valid``        WRITE_DELAY = 27
+last set of a PLL sum to the new ``lock_metric``       LOCK_METRIC_LATENCY = 31
+last set of a PLL sum to the new ``pll_locked``        LOCK_LATENCY = 32
+last set of an FLL sum to the new ``fll_converged``    FLL_STATUS_LATENCY = 32
 ``set_i.valid`` to ``set_o.valid`` (AGC)               AGC_LATENCY = 115
 ``sum_i.valid`` to the new gain (AGC)                  GAIN_LATENCY = 16
-=====================================================  =================
+=====================================================  ==========================
 
 A latency of L means that an input valid in clock n gives an output valid in
 clock n + L. Every path has a fixed latency.

@@ -30,7 +30,8 @@ module mbt_integrate_dump
   `include "mbt_assert.svh"
 
   localparam int unsigned LOW_W = 22;
-  localparam int unsigned HIGH_W = MEAS_SUM_W - LOW_W;
+  localparam int unsigned MID_W = 11;
+  localparam int unsigned HIGH_W = MEAS_SUM_W - LOW_W - MID_W;
   localparam int unsigned TERM_W = 65;
   localparam int unsigned DUMP_DELAY = 8;
   localparam int signed SHIFT_MIN = -24;
@@ -96,24 +97,34 @@ module mbt_integrate_dump
   end
 
   // ---------------------------------------------------------------------------
-  // Channel sums, low chunk then high chunk
+  // Channel sums, low chunk then middle and high chunks on the next two clocks
   // ---------------------------------------------------------------------------
   logic [CHANNELS-1:0]             add_q;
+  logic [CHANNELS-1:0]             add_high_q;
   logic                            add_first_q;
+  logic                            add_high_first_q;
   logic [CHANNELS-1:0][ LOW_W-1:0] low_re_q;
   logic [CHANNELS-1:0][ LOW_W-1:0] low_im_q;
   logic [CHANNELS-1:0]             carry_re_q;
   logic [CHANNELS-1:0]             carry_im_q;
   logic [CHANNELS-1:0][       1:0] top_re_q;
   logic [CHANNELS-1:0][       1:0] top_im_q;
+  logic [CHANNELS-1:0][ MID_W-1:0] mid_re_q;
+  logic [CHANNELS-1:0][ MID_W-1:0] mid_im_q;
+  logic [CHANNELS-1:0]             mid_carry_re_q;
+  logic [CHANNELS-1:0]             mid_carry_im_q;
+  logic [CHANNELS-1:0]             sign_re_q;
+  logic [CHANNELS-1:0]             sign_im_q;
   logic [CHANNELS-1:0][HIGH_W-1:0] high_re_q;
   logic [CHANNELS-1:0][HIGH_W-1:0] high_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_q <= '0;
+      add_q      <= '0;
+      add_high_q <= '0;
     end else begin
-      add_q <= accept ? mask : '0;
+      add_q      <= accept ? mask : '0;
+      add_high_q <= add_q;
     end
   end
 
@@ -121,33 +132,54 @@ module mbt_integrate_dump
     if (accept) begin
       add_first_q <= first;
     end
+    add_high_first_q <= add_first_q;
     for (int c = 0; c < CHANNELS; c++) begin
       if (accept && mask[c]) begin
-        {carry_re_q[c], low_re_q[c]} <= (first ? (LOW_W + 1)'(0) : {1'b0, low_re_q[c]})
-            + {1'b0, set_i.ch[c].re[LOW_W-1:0]};
-        {carry_im_q[c], low_im_q[c]} <= (first ? (LOW_W + 1)'(0) : {1'b0, low_im_q[c]})
-            + {1'b0, set_i.ch[c].im[LOW_W-1:0]};
+        // The first set is selected after the add, to keep the select's
+        // fan-out off the carry chain
+        {carry_re_q[c], low_re_q[c]} <= first ? {1'b0, set_i.ch[c].re[LOW_W-1:0]}
+            : {1'b0, low_re_q[c]} + {1'b0, set_i.ch[c].re[LOW_W-1:0]};
+        {carry_im_q[c], low_im_q[c]} <= first ? {1'b0, set_i.ch[c].im[LOW_W-1:0]}
+            : {1'b0, low_im_q[c]} + {1'b0, set_i.ch[c].im[LOW_W-1:0]};
         top_re_q[c] <= set_i.ch[c].re[DATA_W-1:LOW_W];
         top_im_q[c] <= set_i.ch[c].im[DATA_W-1:LOW_W];
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (add_q[c]) begin
+        {mid_carry_re_q[c], mid_re_q[c]} <= (add_first_q ? (MID_W + 1)'(0) : {1'b0, mid_re_q[c]})
+            + {1'b0, MID_W'($signed(
+            top_re_q[c]
+        ))} + (MID_W + 1)'(carry_re_q[c]);
+        {mid_carry_im_q[c], mid_im_q[c]} <= (add_first_q ? (MID_W + 1)'(0) : {1'b0, mid_im_q[c]})
+            + {1'b0, MID_W'($signed(
+            top_im_q[c]
+        ))} + (MID_W + 1)'(carry_im_q[c]);
+        sign_re_q[c] <= top_re_q[c][1];
+        sign_im_q[c] <= top_im_q[c][1];
+      end
+    end
+  end
+
+  // The high chunk is kept one bit wider here to see a signed overflow
   logic [CHANNELS-1:0][HIGH_W:0] high_re_next;
   logic [CHANNELS-1:0][HIGH_W:0] high_im_next;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      high_re_next[c] = (add_first_q ? '0 : {high_re_q[c][HIGH_W-1], high_re_q[c]})
-          + (HIGH_W + 1)'($signed(top_re_q[c])) + (HIGH_W + 1)'(carry_re_q[c]);
-      high_im_next[c] = (add_first_q ? '0 : {high_im_q[c][HIGH_W-1], high_im_q[c]})
-          + (HIGH_W + 1)'($signed(top_im_q[c])) + (HIGH_W + 1)'(carry_im_q[c]);
+      high_re_next[c] = (add_high_first_q ? '0 : {high_re_q[c][HIGH_W-1], high_re_q[c]})
+          + {(HIGH_W + 1) {sign_re_q[c]}} + (HIGH_W + 1)'(mid_carry_re_q[c]);
+      high_im_next[c] = (add_high_first_q ? '0 : {high_im_q[c][HIGH_W-1], high_im_q[c]})
+          + {(HIGH_W + 1) {sign_im_q[c]}} + (HIGH_W + 1)'(mid_carry_im_q[c]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < CHANNELS; c++) begin
-      if (add_q[c]) begin
+      if (add_high_q[c]) begin
         high_re_q[c] <= high_re_next[c][HIGH_W-1:0];
         high_im_q[c] <= high_im_next[c][HIGH_W-1:0];
       end
@@ -156,8 +188,8 @@ module mbt_integrate_dump
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      sum_re_o[c] = {high_re_q[c], low_re_q[c]};
-      sum_im_o[c] = {high_im_q[c], low_im_q[c]};
+      sum_re_o[c] = {high_re_q[c], mid_re_q[c], low_re_q[c]};
+      sum_im_o[c] = {high_im_q[c], mid_im_q[c], low_im_q[c]};
     end
   end
 
@@ -266,7 +298,7 @@ module mbt_integrate_dump
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      overflow[c] = add_q[c] && (high_re_next[c][HIGH_W] != high_re_next[c][HIGH_W-1]
+      overflow[c] = add_high_q[c] && (high_re_next[c][HIGH_W] != high_re_next[c][HIGH_W-1]
           || high_im_next[c][HIGH_W] != high_im_next[c][HIGH_W-1]);
     end
   end

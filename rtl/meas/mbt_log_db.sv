@@ -41,43 +41,61 @@ module mbt_log_db
     end
   end
 
-  // Two 12-bit halves times the constant, so that each multiply is short
+  // Three 8-bit pieces of the input times the two parts of the constant,
+  // 3 * 2^16 + 675, so that every product has a short carry chain
+  localparam int unsigned CONST_SHIFT = 16;
+  localparam logic [1:0] CONST_HIGH = 2'(DB_PER_LOG2 >>> CONST_SHIFT);
+  localparam logic [9:0] CONST_LOW = 10'(DB_PER_LOG2);
+
+  if (DB_PER_LOG2 != (19'(CONST_HIGH) << CONST_SHIFT) + 19'(CONST_LOW)) begin : g_const_check
+    $error("mbt_log_db: constant split does not add up");
+  end
+
   logic signed [23:0] log2_q;
-  logic signed [30:0] high_q;
-  logic signed [30:0] low_q;
+  logic        [ 9:0] high_0_q;
+  logic        [ 9:0] high_1_q;
+  logic signed [10:0] high_2_q;
+  logic        [17:0] low_0_q;
+  logic        [17:0] low_1_q;
+  logic signed [18:0] low_2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       log2_q <= log2_i;
     end
-    high_q <= $signed(log2_q[23:12]) * DB_PER_LOG2;
-    low_q  <= $signed({1'b0, log2_q[11:0]}) * DB_PER_LOG2;
+    high_0_q <= log2_q[7:0] * CONST_HIGH;
+    high_1_q <= log2_q[15:8] * CONST_HIGH;
+    high_2_q <= $signed(log2_q[23:16]) * $signed({1'b0, CONST_HIGH});
+    low_0_q  <= log2_q[7:0] * CONST_LOW;
+    low_1_q  <= log2_q[15:8] * CONST_LOW;
+    low_2_q  <= $signed(log2_q[23:16]) * $signed({1'b0, CONST_LOW});
   end
 
-  // Product bits 23 to 12, then the upper part from bit 24
-  logic [12:0] middle;
-  logic        round_q;
-  logic        carry_q;
-  logic [18:0] high_top_q;
-  logic [ 6:0] low_top_q;
+  // The product is p = sum of (high_k 2^16 + low_k) 2^(8k). Bits 8 and up of
+  // the terms below 2^24 give the rounding bit (p bit 23) and the carry into
+  // bit 24, and the rest is added from bit 24 on.
+  logic        [19:0] lower;
+  logic        [ 3:0] carry_q;
+  logic               round_q;
+  logic signed [18:0] upper_q;
 
-  assign middle = {1'b0, high_q[11:0]} + {1'b0, low_q[23:12]};
+  assign lower = 20'(low_0_q[17:8]) + 20'(low_1_q) + 20'({high_0_q, 8'd0})
+      + 20'({low_2_q[7:0], 8'd0});
 
   always_ff @(posedge clk_i) begin
-    round_q    <= middle[11];
-    carry_q    <= middle[12];
-    high_top_q <= high_q[30:12];
-    low_top_q  <= low_q[30:24];
+    carry_q <= lower[19:16];
+    round_q <= lower[15];
+    upper_q <= 19'(low_2_q >>> 8) + 19'(high_1_q) + (19'(high_2_q) <<< 8);
   end
 
   logic unused_low;
-  assign unused_low = ^{low_q[11:0], middle[10:0]};
+  assign unused_low = ^{low_0_q[7:0], lower[14:0]};
 
-  // floor((p + 2^23) / 2^24) is the upper part plus bit 23
+  // floor((p + 2^23) / 2^24)
   logic signed [18:0] rounded_q;
 
   always_ff @(posedge clk_i) begin
-    rounded_q <= high_top_q + {12'd0, low_top_q} + 19'(carry_q) + 19'(round_q);
+    rounded_q <= upper_q + 19'(carry_q) + 19'(round_q);
   end
 
   logic over;

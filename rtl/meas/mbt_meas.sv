@@ -248,8 +248,13 @@ module mbt_meas
   end
 
   // Squares through one multiplier, real part first
+  // The square is three 8 x 8 pieces, added on the next clock.
+  localparam int unsigned HALF_W = SQUARE_IN_W / 2;
+
   logic signed [  SQUARE_IN_W-1:0] square_in_q;
-  logic signed [2*SQUARE_IN_W-1:0] square_q;
+  logic        [  SQUARE_IN_W-1:0] square_low_q;
+  logic        [  SQUARE_IN_W-1:0] square_high_q;
+  logic signed [    SQUARE_IN_W:0] square_cross_q;
   logic signed [2*SQUARE_IN_W-1:0] square_qq;
   logic        [      POWER_W-1:0] square_re_q;
   logic        [             16:0] power_low_q;
@@ -259,8 +264,20 @@ module mbt_meas
 
   always_ff @(posedge clk_i) begin
     square_in_q <= job_q[4] ? SQUARE_IN_W'(vector_re_q >>> 6) : SQUARE_IN_W'(vector_im_q >>> 6);
-    square_q    <= square_in_q * square_in_q;
-    square_qq   <= square_q;
+    square_low_q <= square_in_q[HALF_W-1:0] * square_in_q[HALF_W-1:0];
+    square_high_q <= $signed(
+        square_in_q[SQUARE_IN_W-1:HALF_W]
+    ) * $signed(
+        square_in_q[SQUARE_IN_W-1:HALF_W]
+    );
+    square_cross_q <= $signed(
+        square_in_q[SQUARE_IN_W-1:HALF_W]
+    ) * $signed(
+        {1'b0, square_in_q[HALF_W-1:0]}
+    );
+    square_qq <= $signed(
+        {square_high_q, square_low_q}
+    ) + ((2 * SQUARE_IN_W)'(square_cross_q) <<< (HALF_W + 1));
     if (job_q[7]) begin
       square_re_q <= square_qq;
     end
@@ -392,13 +409,24 @@ module mbt_meas
     end
   end
 
-  logic                        db_valid_in;
-  logic signed [         23:0] db_in;
-  logic        [CHANNEL_W-1:0] db_tag_in;
-  logic                        db_valid;
-  db_t                         db;
-  logic                        db_limited;
-  logic        [CHANNEL_W-1:0] db_tag;
+  logic                              db_valid_in;
+  logic signed [         23:0]       db_in;
+  logic        [CHANNEL_W-1:0]       db_tag_in;
+  logic                              db_valid;
+  db_t                               db;
+  logic                              db_limited;
+  logic        [CHANNEL_W-1:0]       db_tag;
+
+  // Ratios to channel 0, formed at DB_STEP when every power log is in
+  logic signed [ CHANNELS-1:1][23:0] ratio_q;
+
+  always_ff @(posedge clk_i) begin
+    if (at[DB_STEP]) begin
+      for (int k = 1; k < CHANNELS; k++) begin
+        ratio_q[k] <= $signed({1'b0, power_log_q[k]}) - $signed({1'b0, power_log_q[0]});
+      end
+    end
+  end
 
   always_comb begin
     db_valid_in = 1'b0;
@@ -410,7 +438,7 @@ module mbt_meas
     for (int k = 1; k < CHANNELS; k++) begin
       if (at[DB_STEP+k] && rec_active_q[k]) begin
         db_valid_in = 1'b1;
-        db_in       = $signed({1'b0, power_log_q[k]}) - $signed({1'b0, power_log_q[0]});
+        db_in       = ratio_q[k];
         db_tag_in   = CHANNEL_W'(k);
       end
     end
@@ -513,6 +541,7 @@ module mbt_meas
   `MBT_ASSERT(log_schedule_a, log_valid == log_busy_q[LOG2_LATENCY-1], clk_i, rst_ni)
   `MBT_ASSERT(gain_log_whole_a, log_valid && log_tag[CHANNEL_W] |-> log_int == 6'd20, clk_i, rst_ni)
   `MBT_ASSERT(gain_lead_range_a, at[2] |-> lead_q >= 7'd17 && lead_q <= 7'd84, clk_i, rst_ni)
+  `MBT_ASSERT(power_logs_done_a, at[DB_STEP] |-> log_busy_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(angles_done_a, at[PHASE_STEP] |-> !angle_valid, clk_i, rst_ni)
   `MBT_ASSERT(db_done_a, finish |-> !db_valid, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(result_valid_known_a, result_o.valid, clk_i, rst_ni)

@@ -75,8 +75,13 @@ module mbt_agc
   end
 
   // Squares through one multiplier, real part first
+  // The square is three 8 x 8 pieces, added on the next clock.
+  localparam int unsigned HALF_W = SQUARE_W / 2;
+
   logic signed [  SQUARE_W-1:0] mul_in_q;
-  logic signed [2*SQUARE_W-1:0] square_q;
+  logic        [  SQUARE_W-1:0] square_low_q;
+  logic        [  SQUARE_W-1:0] square_high_q;
+  logic signed [    SQUARE_W:0] square_cross_q;
   logic signed [2*SQUARE_W-1:0] square_qq;
   logic        [2*SQUARE_W-1:0] square_re_q;
   logic        [  SQUARE_W-1:0] square_im_q;
@@ -84,9 +89,13 @@ module mbt_agc
   logic        [2*SQUARE_W-1:0] power_q;
 
   always_ff @(posedge clk_i) begin
-    mul_in_q  <= detect_q[1] ? re_small_q : im_small_q;
-    square_q  <= mul_in_q * mul_in_q;
-    square_qq <= square_q;
+    mul_in_q <= detect_q[1] ? re_small_q : im_small_q;
+    square_low_q <= mul_in_q[HALF_W-1:0] * mul_in_q[HALF_W-1:0];
+    square_high_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed(mul_in_q[SQUARE_W-1:HALF_W]);
+    square_cross_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed({1'b0, mul_in_q[HALF_W-1:0]});
+    square_qq <= $signed(
+        {square_high_q, square_low_q}
+    ) + ((2 * SQUARE_W)'(square_cross_q) <<< (HALF_W + 1));
     if (detect_q[4]) begin
       square_re_q <= square_qq;
     end
@@ -219,12 +228,18 @@ module mbt_agc
 
   logic [PRODUCT_W-1:0] sticky_mask_q;
   logic [PRODUCT_W-1:0] half_mask_q;
+  logic                 shift_right_q;
+  logic [          2:0] right_fine_q;
+  logic [          6:0] left_q;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < PRODUCT_W; i++) begin
       sticky_mask_q[i] <= $signed(8'(i)) < $signed(8'(right_q)) - 8'sd1;
       half_mask_q[i]   <= $signed(8'(i)) == $signed(8'(right_q)) - 8'sd1;
     end
+    shift_right_q <= right_q > 7'sd0;
+    right_fine_q  <= right_q[2:0];
+    left_q        <= 7'(-right_q);
   end
 
   logic                        coarse_valid_q;
@@ -273,10 +288,10 @@ module mbt_agc
       round_lane_q <= coarse_lane_q;
       half_q       <= coarse_half_q;
       sticky_q     <= coarse_sticky_q;
-      if (right_q > 7'sd0) begin
-        shifted_q <= coarse_q >>> right_q[2:0];
+      if (shift_right_q) begin
+        shifted_q <= coarse_q >>> right_fine_q;
       end else begin
-        shifted_q <= coarse_q <<< (-right_q);
+        shifted_q <= coarse_q <<< left_q;
       end
     end
   end

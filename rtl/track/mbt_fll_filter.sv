@@ -62,35 +62,55 @@ module mbt_fll_filter
   );
 
   // Convergence average and dwell
+  // One update takes three clocks: the shifted step, the add, and the test
+  // |A| < 8 x conv_thresh as two sign tests on the new average.
   logic signed [23:0] average_q;
   logic               loaded_q;
+  logic signed [23:0] sample_q;
+  logic signed [23:0] step_q;
+  logic               add_q;
+  logic               test_q;
   logic        [15:0] dwell_q;
   logic signed [23:0] sample;
-  logic signed [23:0] step;
-  logic signed [23:0] next_average;
-  logic        [23:0] magnitude;
+  logic signed [24:0] bound;
+  logic               within_bound;
 
   assign sample = 24'(freq_i >>> 1);
-  assign step = (sample - average_q) >>> avg_shift_i;
-  assign next_average = loaded_q ? average_q + step : sample;
-  assign magnitude = next_average[23] ? 24'(-next_average) : 24'(next_average);
+  assign bound = 25'({conv_thresh_i, 3'd0});
+  assign within_bound = 25'(average_q) + bound > 0 && 25'(average_q) - bound < 0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       average_q <= '0;
       loaded_q  <= 1'b0;
+      sample_q  <= '0;
+      step_q    <= '0;
+      add_q     <= 1'b0;
+      test_q    <= 1'b0;
       dwell_q   <= '0;
     end else if (clear_i) begin
       average_q <= '0;
       loaded_q  <= 1'b0;
+      add_q     <= 1'b0;
+      test_q    <= 1'b0;
       dwell_q   <= '0;
-    end else if (average_i) begin
-      average_q <= next_average;
-      loaded_q  <= 1'b1;
-      if (magnitude < {5'd0, conv_thresh_i, 3'd0}) begin
-        dwell_q <= (dwell_q == 16'hffff) ? dwell_q : dwell_q + 16'd1;
-      end else begin
-        dwell_q <= '0;
+    end else begin
+      add_q  <= average_i;
+      test_q <= add_q;
+      if (average_i) begin
+        sample_q <= sample;
+        step_q   <= (sample - average_q) >>> avg_shift_i;
+      end
+      if (add_q) begin
+        average_q <= loaded_q ? average_q + step_q : sample_q;
+        loaded_q  <= 1'b1;
+      end
+      if (test_q) begin
+        if (within_bound) begin
+          dwell_q <= (dwell_q == 16'hffff) ? dwell_q : dwell_q + 16'd1;
+        end else begin
+          dwell_q <= '0;
+        end
       end
     end
   end
@@ -98,5 +118,6 @@ module mbt_fll_filter
   assign converged_o = dwell_q >= conv_dwell_i;
 
   `MBT_ASSERT(multipliers_aligned_a, done_o == rate_done, clk_i, rst_ni)
+  `MBT_ASSERT(average_spacing_a, average_i |-> !add_q && !test_q, clk_i, rst_ni)
 
 endmodule

@@ -16,33 +16,47 @@ module mbt_lock_detect (
 
   // Average in Q2.22, so the difference below cannot overflow 24 bits
   logic signed [23:0] average_q;
-  logic signed [23:0] step;
-  logic signed [23:0] next_average;
-  logic signed [15:0] next_metric;
+  logic signed [23:0] step_q;
+  logic               add_q;
+  logic               compare_q;
 
-  assign step = ($signed({cos_i[15], cos_i, 7'd0}) - average_q) >>> avg_shift_i;
-  assign next_average = average_q + step;
-  assign next_metric = 16'(next_average >>> 7);
+  assign metric_o = 16'(average_q >>> 7);
 
+  // One update takes three clocks: the shifted step, the add, and the
+  // threshold compare on the new metric. Each needs most of a clock, and
+  // updates are far apart.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       average_q <= '0;
+      step_q    <= '0;
+      add_q     <= 1'b0;
+      compare_q <= 1'b0;
       locked_o  <= 1'b0;
     end else if (clear_i) begin
       average_q <= '0;
+      add_q     <= 1'b0;
+      compare_q <= 1'b0;
       locked_o  <= 1'b0;
-    end else if (update_i) begin
-      average_q <= next_average;
-      if (!locked_o && next_metric >= lock_thresh_i) begin
-        locked_o <= 1'b1;
-      end else if (locked_o && next_metric < unlock_thresh_i) begin
-        locked_o <= 1'b0;
+    end else begin
+      add_q     <= update_i;
+      compare_q <= add_q;
+      if (update_i) begin
+        step_q <= ($signed({cos_i[15], cos_i, 7'd0}) - average_q) >>> avg_shift_i;
+      end
+      if (add_q) begin
+        average_q <= average_q + step_q;
+      end
+      if (compare_q) begin
+        if (!locked_o && metric_o >= lock_thresh_i) begin
+          locked_o <= 1'b1;
+        end else if (locked_o && metric_o < unlock_thresh_i) begin
+          locked_o <= 1'b0;
+        end
       end
     end
   end
 
-  assign metric_o = 16'(average_q >>> 7);
-
+  `MBT_ASSERT(update_spacing_a, update_i |-> !add_q && !compare_q, clk_i, rst_ni)
   `MBT_ASSERT(average_bounded_a, average_q < 24'sd4194304 && average_q >= -24'sd4194304, clk_i,
               rst_ni)
 

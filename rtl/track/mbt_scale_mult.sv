@@ -1,8 +1,10 @@
 // Exact product of two 33-bit operands with a signed power-of-two scale
 //
-// One 17 x 17 multiplier takes the four limb products in turn and a chunked
-// accumulator sums them, so the product is exact before the final shift.
-// The result is floor(a * b * 2^shift), and the latency is fixed.
+// The four 17 x 17 limb products go through one multiplier in turn, each
+// formed from four 9 x 9 pieces, and a chunked accumulator takes the outer
+// and middle pieces of each limb product as two addends, so the product is
+// exact before the final shift. The result is floor(a * b * 2^shift), and
+// the latency is fixed.
 module mbt_scale_mult #(
     parameter int unsigned OP_W  = 33,
     parameter int unsigned OUT_W = 72
@@ -23,6 +25,17 @@ module mbt_scale_mult #(
   localparam int unsigned LIMB_W = 16;
   localparam int unsigned MUL_W = LIMB_W + 1;
   localparam int unsigned LAST_STEP = 12;
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = MUL_W - LOW_W;
+  localparam int unsigned PIECE_W = 2 * HIGH_W;
+  localparam int unsigned CHUNK_W = 18;
+  localparam int unsigned CHUNKS = OUT_W / CHUNK_W;
+
+  // The last limb product reaches the accumulator at step 6, and the carries
+  // need CHUNKS - 1 more clocks before the sum is read at step LAST_STEP - 2
+  if (CHUNKS * CHUNK_W != OUT_W || CHUNKS > 4) begin : g_width_check
+    $error("mbt_scale_mult: OUT_W must be 18, 36, 54 or 72");
+  end
 
   // Operand capture
   logic signed [OP_W-1:0] a_q;
@@ -55,22 +68,11 @@ module mbt_scale_mult #(
   end
 
   // Limb feed, steps 0 to 3
-  logic feed;
+  logic       feed;
   logic [1:0] pair;
-  logic signed [MUL_W-1:0] mul_a_q;
-  logic signed [MUL_W-1:0] mul_b_q;
   logic [1:0] weight_q;
-  // The 17 x 17 product is formed as two 17 x 9 partial products and added
-  // on the next clock
-  localparam int unsigned PART_W = 9;
-
-  logic signed [MUL_W+PART_W-1:0] part_low_q;
-  logic signed [MUL_W+PART_W-1:0] part_high_q;
-  logic signed [2*MUL_W-1:0] product_qq;
-  logic [2:0] token_q;
-  logic [2:0] first_q;
-  logic [1:0] weight_p_q;
-  logic [1:0] weight_pp_q;
+  logic [1:0] token_q;
+  logic [1:0] first_q;
 
   assign feed = busy_q && step_q < 4'd4;
   assign pair = step_q[1:0];
@@ -80,42 +82,104 @@ module mbt_scale_mult #(
       token_q <= '0;
       first_q <= '0;
     end else begin
-      token_q <= {token_q[1:0], feed};
-      first_q <= {first_q[1:0], feed && pair == 2'd0};
+      token_q <= {token_q[0], feed};
+      first_q <= {first_q[0], feed && pair == 2'd0};
     end
   end
 
+  // Every piece takes its own copy of the operand halves, index 0 for the
+  // piece with the other low half and 1 for the one with the other high half,
+  // so that no operand flop drives two arrays
+  logic signed [MUL_W-1:0] limb_a;
+  logic signed [MUL_W-1:0] limb_b;
+  (* keep *) logic [1:0][LOW_W-1:0] a_low_q;
+  (* keep *) logic [1:0][LOW_W-1:0] b_low_q;
+  (* keep *) logic [1:0][HIGH_W-1:0] a_high_q;
+  (* keep *) logic [1:0][HIGH_W-1:0] b_high_q;
+
+  assign limb_a = pair[1] ? MUL_W'(a_q[OP_W-1:LIMB_W]) : $signed({1'b0, a_q[LIMB_W-1:0]});
+  assign limb_b = pair[0] ? MUL_W'(b_q[OP_W-1:LIMB_W]) : $signed({1'b0, b_q[LIMB_W-1:0]});
+
   always_ff @(posedge clk_i) begin
-    mul_a_q <= pair[1] ? MUL_W'(a_q[OP_W-1:LIMB_W]) : $signed({1'b0, a_q[LIMB_W-1:0]});
-    mul_b_q <= pair[0] ? MUL_W'(b_q[OP_W-1:LIMB_W]) : $signed({1'b0, b_q[LIMB_W-1:0]});
+    a_low_q  <= {2{limb_a[LOW_W-1:0]}};
+    b_low_q  <= {2{limb_b[LOW_W-1:0]}};
+    a_high_q <= {2{limb_a[MUL_W-1:LOW_W]}};
+    b_high_q <= {2{limb_b[MUL_W-1:LOW_W]}};
     weight_q <= 2'(pair[1]) + 2'(pair[0]);
-    part_low_q <= mul_a_q * $signed({1'b0, mul_b_q[PART_W-2:0]});
-    part_high_q <= mul_a_q * $signed(mul_b_q[MUL_W-1:PART_W-1]);
-    weight_p_q <= weight_q;
-    product_qq <= ((2 * MUL_W)'(part_high_q) <<< (PART_W - 1)) + (2 * MUL_W)'(part_low_q);
-    weight_pp_q <= weight_p_q;
   end
 
-  // Accumulate the aligned limb products
-  logic signed [OUT_W-1:0] addend;
+  // Pieces: low 8 bits unsigned, high 9 bits signed
+  logic        [2*LOW_W-1:0] piece_ll_q;
+  logic signed [PIECE_W-1:0] piece_lh_q;
+  logic signed [PIECE_W-1:0] piece_hl_q;
+  logic signed [PIECE_W-1:0] piece_hh_q;
+  logic        [        1:0] weight_p_q;
+
+  always_ff @(posedge clk_i) begin
+    piece_ll_q <= a_low_q[0] * b_low_q[0];
+    piece_lh_q <= $signed({1'b0, a_low_q[1]}) * $signed(b_high_q[0]);
+    piece_hl_q <= $signed(a_high_q[0]) * $signed({1'b0, b_low_q[1]});
+    piece_hh_q <= $signed(a_high_q[1]) * $signed(b_high_q[1]);
+    weight_p_q <= weight_q;
+  end
+
+  // Aligned addends, zero between limb products
+  logic signed [PIECE_W:0] middle;
+  logic signed [OUT_W-1:0] outer_q;
+  logic signed [OUT_W-1:0] middle_q;
+
+  assign middle = (PIECE_W + 1)'(piece_lh_q) + (PIECE_W + 1)'(piece_hl_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outer_q  <= '0;
+      middle_q <= '0;
+    end else if (token_q[1]) begin
+      outer_q  <= OUT_W'($signed({piece_hh_q, piece_ll_q})) <<< (LIMB_W * weight_p_q);
+      middle_q <= OUT_W'(middle) <<< (LOW_W + LIMB_W * weight_p_q);
+    end else begin
+      outer_q  <= '0;
+      middle_q <= '0;
+    end
+  end
+
+  // Accumulate both addends in 18-bit chunks with registered carries
+  // A chunk adds two addends, so its carry out can be up to 3. Every chunk
+  // has its own copy of the clear, so that one flop does not drive them all.
+  logic [CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
+  logic [CHUNKS-1:0][        1:0] carry_q;
+  (* keep *)logic [CHUNKS-1:0]              clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {CHUNKS{first_q[1]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= '0;
+      carry_q <= '0;
+    end else begin
+      for (int i = 0; i < CHUNKS; i++) begin
+        logic [CHUNK_W+1:0] total;
+        logic [CHUNK_W-1:0] base;
+        logic [        1:0] carry_in;
+        base = clear_q[i] ? '0 : chunk_q[i];
+        carry_in = (i == 0 || clear_q[i]) ? 2'd0 : carry_q[i-1];
+        total = (CHUNK_W + 2)'(base) + (CHUNK_W + 2)'(outer_q[i*CHUNK_W+:CHUNK_W])
+            + (CHUNK_W + 2)'(middle_q[i*CHUNK_W+:CHUNK_W]) + (CHUNK_W + 2)'(carry_in);
+        chunk_q[i] <= total[CHUNK_W-1:0];
+        carry_q[i] <= (i == CHUNKS - 1) ? 2'd0 : total[CHUNK_W+1:CHUNK_W];
+      end
+    end
+  end
+
   logic signed [OUT_W-1:0] exact;
 
-  assign addend = OUT_W'(product_qq) <<< (LIMB_W * weight_pp_q);
-
-  logic unused_settled_1;
-
-  mbt_wide_acc #(
-      .CHUNK_W(24),
-      .CHUNKS (OUT_W / 24)
-  ) u_acc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (first_q[2]),
-      .add_i    (token_q[2]),
-      .addend_i (addend),
-      .sum_o    (exact),
-      .settled_o(unused_settled_1)
-  );
+  assign exact = OUT_W'(chunk_q);
 
   // Scale in two steps, the fine left shift first so that no bit is lost
   // before the coarse shift floors the result
@@ -148,5 +212,7 @@ module mbt_scale_mult #(
   end
 
   `MBT_ASSERT(no_start_while_busy_a, !(start_i && busy_q), clk_i, rst_ni)
+  `MBT_ASSERT(settled_at_read_a, busy_q && step_q == 4'(LAST_STEP - 2) |-> carry_q == '0, clk_i,
+              rst_ni)
 
 endmodule
