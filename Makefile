@@ -7,7 +7,7 @@ BENCHES := frontend decim track acq holdover holdover_ind meas output top
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-draw coverage clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-long elab synth mutants coverage clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -23,6 +23,11 @@ test: $(addprefix test-,$(BENCHES))
 
 $(addprefix test-,$(BENCHES)): test-%:
 	$(PYTHON) dv/run.py $*
+
+# Statistical targets over long runs, outside CI (about an hour each)
+test-long:
+	$(PYTHON) dv/run.py track_long --timeout 5400
+	$(PYTHON) dv/run.py acq_long --timeout 3600
 
 coverage:
 	$(PYTHON) dv/coverage.py $(BENCHES)
