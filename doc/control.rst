@@ -4,15 +4,18 @@ Control
 The control unit (``rtl/ctrl/``) holds the register file, the sequencer that
 decides what the receiver is doing, and the steering mux that gives the NCO to
 exactly one unit at a time. The registers are specified in :doc:`interface`.
-This page covers the sequencer (``mbt_sequencer``) and the steering
-(``mbt_nco_steer``).
+``mbt_apb_regs`` serves the bus, the status and the flags, and
+``mbt_reg_config`` inside it keeps the shadow and active configuration sets
+and runs the commit checks (``mbt_commit_check``). This page covers the
+sequencer (``mbt_sequencer``) and the steering (``mbt_nco_steer``).
 
 Sequencer
 ---------
 
 The sequencer is a state machine on the active configuration and on events
-from the acquisition and tracking units. Its state decides the NCO owner, the
-tracking mode and whether the AGC may move.
+from the acquisition, tracking and holdover units. Its state decides the NCO
+owner, the tracking mode and whether the AGC may move. The C/N0 estimator and
+the holdover unit that drive HOLDOVER are described in :doc:`holdover`.
 
 .. list-table::
    :header-rows: 1
@@ -60,18 +63,21 @@ tracking mode and whether the AGC may move.
      - holdover
      - ``TRK_HOLD``
      - frozen
-     - not entered in this release
+     - the holdover load, then recovery or timeout, at most
+       (``timeout`` + 2) C/N0 intervals and one loop sample
    * - REACQUIRE
      - 6
      - acquisition
      - ``TRK_OFF``
      - frozen
-     - not entered in this release
+     - a candidate, at most ``REACQ_LIMIT`` narrow sweeps
 
-Two time bases are used. A loop sample is a clock in which the decimation
+Three time bases are used. A loop sample is a clock in which the decimation
 chain delivers a set (``u_decim.set_o.valid``). A tracking update is a clock in
 which the tracking unit completes a channel-0 coherent sum
-(``u_track.sum_o.valid``), which is also when the loop writes the NCO.
+(``u_track.sum_o.valid``), which is also when the loop writes the NCO. A C/N0
+interval is 2^I loop samples (``CN0_CFG.INTERVAL_LOG2``), at the end of which
+the holdover unit updates its ``loss``, ``recovered`` and ``timeout`` levels.
 
 Transitions
 ~~~~~~~~~~~
@@ -108,9 +114,13 @@ same clock.
    * - VERIFY
      - verified event
      - FLL
-     - stop acquisition
+     - stop acquisition, seed
    * - VERIFY
-     - rejected event
+     - rejected event, VERIFY entered from REACQUIRE
+     - REACQUIRE
+     - narrow sweep goes on
+   * - VERIFY
+     - rejected event, VERIFY entered from SEARCH
      - SEARCH
      - sweep goes on
    * - VERIFY
@@ -119,8 +129,12 @@ same clock.
      - new search
    * - FLL
      - recovery count above ``RECOVERY_BUDGET``
-     - SEARCH
-     - new search
+     - REACQUIRE
+     - narrow start
+   * - FLL
+     - ``loss``
+     - HOLDOVER
+     - count + 1
    * - FLL
      - ``fll_converged`` high, after at least one update in this visit
      - PLL
@@ -130,13 +144,38 @@ same clock.
      - SEARCH
      - new search
    * - PLL
-     - ``pll_locked`` falls after it was high in this visit
-     - FLL
-     - return, count + 1
+     - ``loss``
+     - HOLDOVER
+     - count + 1
    * - PLL
-     - ``PLL_TIMEOUT`` updates since entry without ``pll_locked``
+     - ``pll_locked`` falls after it was high in this visit, with ``low``
+     - HOLDOVER
+     - count + 1
+   * - PLL
+     - ``pll_locked`` falls after it was high in this visit, or
+       ``PLL_TIMEOUT`` updates since entry without ``pll_locked``
      - FLL
      - return, count + 1
+   * - HOLDOVER
+     - ``loaded``, and recovery count above ``RECOVERY_BUDGET``
+     - REACQUIRE
+     - narrow start
+   * - HOLDOVER
+     - ``loaded`` and ``recovered``
+     - FLL
+     -
+   * - HOLDOVER
+     - ``loaded`` and ``timeout``
+     - REACQUIRE
+     - narrow start
+   * - REACQUIRE
+     - candidate event
+     - VERIFY
+     -
+   * - REACQUIRE
+     - sweep-end event with the failed count at ``REACQ_LIMIT`` - 1 or more
+     - SEARCH
+     - new search
 
 A timeout counts from zero at the entry to the state, so a timeout value of 0
 leaves the state on its first clock. The VERIFY count also restarts from zero
@@ -150,6 +189,23 @@ the state changes on the edge after that.
 ``fll_converged`` until the first update of the visit, so a level left from an
 earlier visit cannot skip the FLL.
 
+``low``, ``loss``, ``recovered``, ``timeout`` and ``loaded`` are levels of the
+holdover unit's status (see :doc:`holdover`).
+
+The failed count counts the sweep-end events of the acquisition unit in
+REACQUIRE and in a VERIFY entered from REACQUIRE. It is cleared by every narrow
+start, and it is shown in ``HOLD_STATUS.REACQ_FAILED``. A sweep end in
+REACQUIRE that brings it to ``REACQ_LIMIT`` ends the narrow search, so with a
+limit of 3 the third narrow sweep without a verified line goes to SEARCH. A
+limit of 0 acts as 1. A sweep end counted in VERIFY never leaves VERIFY, and
+if it reaches the limit, the first sweep end after the return to REACQUIRE
+ends the narrow search.
+
+A loss that is still reported when FLL is entered sends the sequencer to
+HOLDOVER in the next clock. The loss count of the holdover unit runs in every
+state, so after a long search at low C/N0 the level can already be high when
+VERIFY succeeds.
+
 The handover from FLL to PLL happens inside the tracking unit. The sequencer
 only changes the mode from ``TRK_FLL`` to ``TRK_PLL``, and the owner stays the
 same.
@@ -160,30 +216,54 @@ Unit control
 A new search (the rows marked so above) cancels the acquisition unit in the
 first clock of SEARCH and starts it in the second, so the unit never sees
 start and cancel in the same clock. The same new search pulses
-``reset_gain`` to the AGC in the first clock of SEARCH. A rejected candidate
-does not restart the unit, because the acquisition unit carries on with its
-sweep by itself. A stop (IDLE) and the move from VERIFY to FLL cancel the
-acquisition unit in the first clock of the new state. ``narrow`` is set only
-with a start in REACQUIRE.
+``reset_gain`` to the AGC in the first clock of SEARCH. A narrow start does the
+same in REACQUIRE with ``narrow`` set on the start, and it leaves the AGC gain
+as it was. The acquisition unit then searches around the NCO, which the
+holdover load has left at the extrapolated frequency ramping at the held rate.
+A rejected candidate does not restart the unit, because the acquisition unit
+carries on with its sweep by itself. A stop (IDLE) and the move from VERIFY to
+FLL cancel the acquisition unit in the first clock of the new state.
 
-The tracking mode follows the state as in the table, and ``track_ctrl.load``
-pulses in the first clock of every change of NCO owner, so the loop reloads its
-frequency and rate from the NCO when it takes over. The AGC is frozen in every
-state but FLL and PLL.
+The tracking mode follows the state as in the table. ``track_ctrl.load``
+pulses in the first clock of every change of NCO owner to tracking or
+acquisition, so the loop reloads its frequency and rate from the NCO when it
+takes over, and the FLL after a HOLDOVER visit starts from the held frequency
+and rate. The move to the holdover owner needs no load, because the holdover
+unit writes the NCO itself. The AGC is frozen in every state but FLL and PLL.
 
-Recovery budget and the FLL/PLL bound
--------------------------------------
+The sequencer drives three signals of the holdover unit:
 
-Each visit to FLL and PLL is bounded by its own counter, but without more the
-two could alternate forever: a carrier that keeps reaching lock for a few
-updates and losing it would send the sequencer from PLL to FLL and back again
-without ever searching. The recovery count stops that. Every return from PLL
-to FLL adds one. The count is cleared when PLL lock has held for
-``LOCK_DWELL`` consecutive updates, and on every entry to SEARCH or IDLE, and
-nothing else clears it. When a return takes the count above
-``RECOVERY_BUDGET``, the sequencer leaves FLL for SEARCH in the next clock.
-The count is shown in ``STATUS.RECOVERY_COUNT``. For example, with a budget of
-2 the third return in a row without a held lock ends in SEARCH.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Signal
+     - Meaning
+   * - ``hold``
+     - High while the state is HOLDOVER. Its rise arms the single NCO load of
+       the visit.
+   * - ``seed``
+     - One-clock pulse in the first clock of FLL when FLL was entered from
+       VERIFY, so the estimates of a new carrier start from the verified line
+   * - ``locked``
+     - High in PLL while the tracking unit reports ``pll_locked``. Only
+       intervals spent wholly under it can correct the estimates.
+
+Recovery budget and bounds
+--------------------------
+
+Each visit to FLL, PLL and HOLDOVER is bounded by its own counter, but without
+more they could alternate forever. A carrier that keeps reaching lock for a
+few updates and losing it would send the sequencer from PLL to FLL and back
+again without ever searching, and a scintillating carrier could do the same
+through HOLDOVER. The recovery count stops that. Every HOLDOVER entry and
+every return from PLL to FLL adds one. The count is cleared when PLL lock has
+held for ``LOCK_DWELL`` consecutive updates, and on every entry to IDLE,
+SEARCH or REACQUIRE, and nothing else clears it. When the count is above
+``RECOVERY_BUDGET``, the next clock in FLL, or in HOLDOVER once the NCO load
+has been written, goes to REACQUIRE. The count is shown in
+``STATUS.RECOVERY_COUNT``. For example, with a budget of 2 the third return or
+HOLDOVER entry in a row without a held lock ends in REACQUIRE.
 
 Let B be ``RECOVERY_BUDGET``, F ``FLL_TIMEOUT``, P ``PLL_TIMEOUT`` and L
 ``LOCK_DWELL``. A visit to FLL takes at most F + 1 updates. A visit to PLL that
@@ -192,20 +272,55 @@ fewer than L + 1 after it, because a lock loss ends the visit. At most B + 1
 PLL visits can end in a return before the count passes the budget. So:
 
    From any entry to FLL, within (B + 1)(F + P + L + 3) + 1 tracking updates,
-   the sequencer has left FLL and PLL for SEARCH or IDLE, or has held PLL lock
+   the sequencer has left FLL and PLL for another state, or has held PLL lock
    for L updates.
 
-With the reset values (B = 4, F = P = L = 1,024) the bound is 15,376 updates.
-The settings are live, so the bound is counted from the last change of the
-sequencer settings. The assertion ``fll_pll_cycle_bounded_a`` in
+The other state is IDLE, SEARCH, REACQUIRE or HOLDOVER, and the bound from
+HOLDOVER entry below takes over from there. With the reset values (B = 4, F = P = L = 1,024) the bound is
+15,376 updates. The settings are live, so the bound is counted from the last
+change of the sequencer settings. The assertion ``fll_pll_cycle_bounded_a`` in
 ``mbt_sequencer`` checks this in simulation with its own counter, and
 ``verify_bounded_a``, ``fll_bounded_a`` and ``pll_bounded_a`` check the bound of
-each wait. The same bound will also count HOLDOVER entries once that state
-exists, and the exit will then be REACQUIRE instead of SEARCH.
+each wait.
+
+The bound from HOLDOVER entry covers the cycles through HOLDOVER. Let Th be
+``HOLD_COUNT.TIMEOUT``, Ni = 2^I the loop samples of a C/N0 interval and
+Nu = 2^max(``FLL_SUM_LOG2``, ``PLL_SUM_LOG2``) the loop samples of a tracking
+update. A HOLDOVER visit lasts at most (Th + 2) Ni + 1 loop samples. The NCO
+load is written within one loop sample and one interval's processing of the
+entry, and a timeout of Th results needs at most Th + 1 interval ends after
+it. A FLL visit lasts at most (F + 1) Nu loop samples and a PLL visit that does
+not reach the dwell at most (P + L + 2) Nu. Every HOLDOVER visit is followed by
+at most one FLL and one PLL visit before the count grows again, so after at
+most B + 1 such rounds the count passes B:
+
+   From any HOLDOVER entry, within
+   (B + 1) ((Th + 2) Ni + 1 + (F + P + L + 3) Nu) + 2 loop samples, the
+   sequencer is in IDLE, SEARCH or REACQUIRE, or PLL lock has held for L
+   updates.
+
+For example, at 1 MSPS with the reset values (B = 4, Th = 16, I = 15,
+F = P = L = 1,024) and ``FLL_SUM_LOG2`` = ``PLL_SUM_LOG2`` = 4, this is
+5 (18 x 32,768 + 1 + 3,075 x 16) + 2 = 3,195,127 loop samples, about 3.2 s.
+Clock cycles between loop samples do not matter, because every wait counts
+loop samples, updates or intervals. The settings are live, so the bound holds
+from the last change of the sequencer, C/N0, holdover or sum-length settings.
+
+The top level checks both HOLDOVER bounds in simulation with its own loop
+sample counters, restarted at every change of those settings:
+``holdover_visit_bounded_a`` for one visit and ``holdover_cycle_bounded_a``
+for the bound above. The cycle counter stops when the recovery count returns to
+zero, which happens only through the held lock or an entry to IDLE, SEARCH or
+REACQUIRE, since the count is at least 1 from the HOLDOVER entry until then.
+For Ni it uses the larger of the interval setting and the interval that the
+C/N0 estimator reported last, because a new interval length takes effect only
+at the next interval.
 
 States without a bound are IDLE (until the host sets ``ENABLE``), SEARCH
 (while no candidate is found, since the sweep repeats until a line verifies)
-and PLL once lock holds.
+and PLL once lock holds. REACQUIRE is bounded by ``REACQ_LIMIT`` narrow
+sweeps, whose length is set by the acquisition settings
+(see :doc:`acquisition`).
 
 NCO steering
 ------------
@@ -215,6 +330,10 @@ drops the writes of every other unit, without a flag. A write is judged in the
 clock in which it reaches the steering, by the owner in that clock, so a write
 that is already inside the steering when the owner changes still reaches the
 NCO. The steering adds two clocks of latency.
+
+The holdover unit owns the NCO in HOLDOVER and writes it once per visit, in
+load mode with frequency and rate. Its frequency is clamped like every other
+load.
 
 The host owns the NCO in IDLE. It writes through the nominal frequency and
 rate, in load mode, on a COMMIT accepted in IDLE and when ``ENABLE`` is set

@@ -5,8 +5,8 @@ This page specifies everything that can be seen at the ports of ``mbt_top``:
 the pins, the reset, the APB4 protocol and the register map. The behaviour of
 the sequencer and the NCO steering behind the registers is in
 :doc:`control`, and the meaning and number format of each unit's settings are
-in that unit's page (:doc:`frontend`, :doc:`decimation`, :doc:`tracking` and
-:doc:`acquisition`).
+in that unit's page (:doc:`frontend`, :doc:`decimation`, :doc:`tracking`,
+:doc:`acquisition`, :doc:`holdover`, :doc:`measurement` and :doc:`records`).
 
 Ports
 -----
@@ -75,27 +75,32 @@ The block has one clock, the 600 MHz ADC sample clock. Every input except
    * - ``m_axis_tvalid_o``
      - out
      - 1
-     - Held low in this release
+     - AXI4-Stream valid
    * - ``m_axis_tready_i``
      - in
      - 1
-     - Ignored in this release
+     - AXI4-Stream ready
    * - ``m_axis_tdata_o``
      - out
      - 64
-     - Held low in this release
+     - AXI4-Stream data, one record beat
    * - ``m_axis_tlast_o``
      - out
      - 1
-     - Held low in this release
+     - Last beat of a record
    * - ``pps_i``
      - in
      - 1
      - Asynchronous pulse, synchronized by ``mbt_sync``. Its rising edge sets
-       ``FLAGS.PPS``, which is its only use in this release.
+       ``FLAGS.PPS`` and drives the time of day of the records.
 
-The record stream is not built yet, so the AXI4-Stream outputs are tied low
-and the block never presents a record.
+The AXI4-Stream carries measurement, event and status records, one record per
+packet, as specified in :doc:`records`. Every record type is enabled after
+reset (``RECORD_ENABLE`` = 7), so measurement records start with the first
+complete measurement interval and an event record follows every sequencer
+transition and acquisition event, whether the host has set ``ENABLE`` or not.
+When the sink holds ``m_axis_tready_i`` low, the record FIFO fills and later
+records are dropped whole, which sets ``FLAGS.RECORD_DROP``.
 
 Reset
 -----
@@ -106,7 +111,8 @@ rises, the block is in reset:
 
 * ``pready_o`` is low, so an APB transfer started in reset waits. It completes
   normally, with its one wait state, once reset has been released.
-* ``m_axis_tvalid_o`` is low.
+* ``m_axis_tvalid_o`` is low, and stays low in the first clock after the
+  release.
 * ADC samples are ignored. The NCO phase accumulator holds zero.
 * Every register takes its reset value from the map below, the sequencer is
   in IDLE and every sticky flag is clear.
@@ -191,19 +197,20 @@ Each field belongs to one of two classes, given in the register tables.
 
 Restart class
    ``CIC_RATIO``, ``CIC_SHIFT``, ``CIC_GAIN``, ``HB_COUNT``, ``FIR_DECIM``,
-   the 63 FIR coefficients and every acquisition setting (``ACQ_*``). These
-   change the chain itself or the search plan, so a commit that carries them
-   flushes the front end and the decimation chain, and a running sequencer
-   goes back to SEARCH, which restarts the acquisition unit with the new
-   settings. The acquisition unit needs its settings stable while it is busy,
-   which a live change could not promise.
+   the 63 FIR coefficients, every acquisition setting (``ACQ_*``) and the
+   measured channels (``MEAS_ACTIVE``). These change the chain itself, the
+   search plan or the record layout, so a commit that carries them flushes
+   the front end and the decimation chain, drops the measurement interval in
+   progress, and sends a running sequencer back to SEARCH, which restarts the
+   acquisition unit with the new settings. The acquisition unit needs its
+   settings stable while it is busy, which a live change could not promise.
 Live class
    Every other configuration field. These take effect at the next loop-sample
    boundary without disturbing the chain.
 
 Restart-class fields reach the units in the clock after the COMMIT access
-clock, together with a one-clock flush pulse to ``u_frontend`` and
-``u_decim``. A commit is a restart commit when at least one restart-class
+clock, together with a one-clock flush pulse to ``u_frontend``, ``u_decim``
+and ``u_meas``. A commit is a restart commit when at least one restart-class
 register was written (with any strobe set, whether or not its value changed)
 since the last accepted COMMIT, or when the COMMIT write sets ``RESTART``. If
 the sequencer is not in IDLE at the access clock, a restart commit also sends
@@ -221,6 +228,10 @@ the new search from the new value. If a second COMMIT is accepted before the
 pending set was applied, it replaces the pending set whole, so the units never
 see a mix of two commits. ``STATUS.LIVE_PENDING`` is high while a live set
 waits.
+
+The output and time registers (``PPS_PERIOD`` to ``STATUS_REQUEST``) are not
+part of the configuration sets. They act in the clock after their access
+clock, without a COMMIT, and reading them returns the value in use.
 
 Commit checks
 ~~~~~~~~~~~~~
@@ -259,6 +270,18 @@ shadow set, so the host can read why a COMMIT would be refused. Here R is
    * - 5
      - ``LIMITS``
      - ``FMIN`` < ``FMAX``, as signed 64-bit numbers
+   * - 6
+     - ``OUTPUT_RATE``
+     - 600,000 <= N x R x 2 x 2^H x D <= 600,000,000, where N is
+       ``DUMP_LENGTH`` (0 counts as 1), so that the record rate
+       (loop rate / N) lies between 1 Hz and 1 kHz
+   * - 7
+     - ``HOLDOVER``
+     - ``LOSS_THRESH`` < ``RECOVERY_THRESH`` (signed), ``LOSS_COUNT``,
+       ``RECOVERY_COUNT``, ``ALPHA_SHIFT`` and ``BETA_SHIFT`` are not zero,
+       and R x 2 x 2^H x D x 2^I < 2^32, where I is ``INTERVAL_LOG2``
+       as the C/N0 estimator limits it (between min(``SUB_LOG2``, 10) + 1
+       and 24)
 
 K is the in-band width (``INBAND_HI`` - ``INBAND_LO`` + 1 bins) minus the
 signal window (2M + 1 bins), so the band check says that the sweep step is no
@@ -268,9 +291,17 @@ edges. For example, with in-band bins 256 to 767 and M = 1, K is 509 and
 D. The host writes round(2^38 / (R x 2 x 2^H x D)), for example 458,129,845
 (1B4E81B5) for the reset set at 1 MSPS.
 
+The last condition keeps the ADC samples of a C/N0 interval within the 32
+bits that the holdover unit's rate conversion uses. For example, at 1 MSPS
+(600 ADC samples per loop sample) I may be at most 22, and at 5 kSPS
+(120,000) at most 15. ``OUTPUT_RATE`` at 1 MSPS allows ``DUMP_LENGTH`` from
+1,000 (1 kHz) to 1,000,000 (1 Hz).
+
 The checks take two clocks after a shadow write, and a COMMIT or a read of
 ``SHADOW_CHECK`` always comes later than that, so both reflect every write
-whose access clock came before them.
+whose access clock came before them. The product of ``OUTPUT_RATE`` is
+started in the access clock of the write itself, so it meets the same
+timing.
 
 Register map
 ------------
@@ -352,6 +383,34 @@ Summary
      - ``ACQ_OFFSET``
      - RO
      - Line offset of the last acquisition event
+   * - 0x048
+     - ``CN0_STATUS``
+     - RO
+     - Last C/N0 result
+   * - 0x04C
+     - ``HOLD_STATUS``
+     - RO
+     - Holdover levels and failed narrow searches
+   * - 0x050, 0x054
+     - ``HOLD_FREQ_LO``, ``HOLD_FREQ_HI``
+     - RO
+     - Holdover frequency estimate
+   * - 0x058
+     - ``HOLD_RATE``
+     - RO
+     - Holdover rate estimate
+   * - 0x060 to 0x074
+     - ``PPS_*``, ``SECONDS``, ``RECORD_ENABLE``, ``STATUS_REQUEST``
+     - RW, WO
+     - Time and record control, not shadowed
+   * - 0x078, 0x07C
+     - ``TIME_SECONDS``, ``TIME_TICKS``
+     - RO
+     - Time of day
+   * - 0x080
+     - ``FIFO_LEVEL``
+     - RO
+     - Record FIFO level
    * - 0x100 to 0x11C
      - ``FE_*``
      - RW
@@ -372,6 +431,14 @@ Summary
      - ``ACQ_*``
      - RW
      - Acquisition settings
+   * - 0x1C0 to 0x1CC
+     - ``CN0_CFG``, ``HOLD_*``
+     - RW
+     - C/N0 and holdover settings
+   * - 0x1D0, 0x1D4
+     - ``MEAS_ACTIVE``, ``MEAS_DUMP``
+     - RW
+     - Measurement settings
    * - 0x1E0 to 0x1F4
      - ``SEQ_*``
      - RW
@@ -382,7 +449,7 @@ Summary
      - Programmable FIR coefficients
 
 Every offset not listed in the tables below is unmapped (for example 0x02C,
-0x048, 0x10C, 0x2FC and everything from 0x300 up).
+0x05C, 0x084, 0x10C, 0x2FC and everything from 0x300 up).
 
 Identification and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,8 +509,9 @@ Status registers are live: a read returns the value in the access clock. Each
 ``NCO_FREQ_LO`` captures the whole frequency and the rate in that same clock.
 A later read of ``NCO_FREQ_HI`` or ``NCO_RATE`` returns the captured upper
 half and rate, not the live ones, until the next read of ``NCO_FREQ_LO``.
-``ACQ_FREQ_LO`` does the same for ``ACQ_FREQ_HI``. Before the first ``_LO``
-read after reset the captured values are zero.
+``ACQ_FREQ_LO`` does the same for ``ACQ_FREQ_HI``, ``HOLD_FREQ_LO`` for
+``HOLD_FREQ_HI`` and ``HOLD_RATE``, and ``TIME_SECONDS`` for ``TIME_TICKS``.
+Before the first such read after reset the captured values are zero.
 
 .. list-table::
    :header-rows: 1
@@ -516,8 +584,8 @@ read after reset the captured values are zero.
      - 31:24
      - ``RECOVERY_COUNT``
      - 0
-     - PLL-to-FLL returns counted against the recovery budget, held at 255
-       when larger
+     - HOLDOVER entries and PLL-to-FLL returns counted against the recovery
+       budget, held at 255 when larger
    * - 0x018
      - ``AGC_STATUS``
      - 15:0
@@ -602,7 +670,7 @@ read after reset the captured values are zero.
      - Sweep count reported with the last event
    * - 0x040
      - ``SHADOW_CHECK``
-     - 5:0
+     - 7:0
      - ``FAIL``
      - 0
      - One bit per commit check that the shadow set fails now, numbered as
@@ -614,6 +682,121 @@ read after reset the captured values are zero.
      - 0
      - Offset of the line from the search frame in bins, signed, sign
        extended from 20 bits
+   * - 0x048
+     - ``CN0_STATUS``
+     - 15:0
+     - ``CN0``
+     - 0
+     - Last C/N0 result, dB-Hz, signed Q8.8
+   * -
+     -
+     - 16
+     - ``NO_SIGNAL``
+     - 0
+     - The last result found no carrier (reads 8000 in ``CN0``)
+   * -
+     -
+     - 17
+     - ``SAT``
+     - 0
+     - The last result was limited
+   * - 0x04C
+     - ``HOLD_STATUS``
+     - 0
+     - ``LOW``
+     - 0
+     - The last C/N0 interval was below the loss threshold
+   * -
+     -
+     - 1
+     - ``LOSS``
+     - 0
+     - Loss declared
+   * -
+     -
+     - 2
+     - ``RECOVERED``
+     - 0
+     - Recovery declared
+   * -
+     -
+     - 3
+     - ``TIMEOUT``
+     - 0
+     - Holdover timeout reached
+   * -
+     -
+     - 4
+     - ``LOADED``
+     - 0
+     - The NCO load of this HOLDOVER visit was written
+   * -
+     -
+     - 5
+     - ``SEEDED``
+     - 0
+     - A verified line has seeded the estimates since reset
+   * -
+     -
+     - 6
+     - ``FRESH``
+     - 0
+     - The estimates are still extrapolated from the seed
+   * -
+     -
+     - 15:8
+     - ``REACQ_FAILED``
+     - 0
+     - Failed narrow searches since the last narrow start
+   * - 0x050
+     - ``HOLD_FREQ_LO``
+     - 31:0
+     - ``FREQ[31:0]``
+     - 0
+     - Holdover frequency estimate at its reference time, NCO frequency
+       units. Read captures ``FREQ[63:32]`` and ``RATE``.
+   * - 0x054
+     - ``HOLD_FREQ_HI``
+     - 31:0
+     - ``FREQ[63:32]``
+     - 0
+     - Captured at the last ``HOLD_FREQ_LO`` read
+   * - 0x058
+     - ``HOLD_RATE``
+     - 31:0
+     - ``RATE``
+     - 0
+     - Holdover rate estimate, NCO rate units, signed. Captured at the last
+       ``HOLD_FREQ_LO`` read.
+   * - 0x078
+     - ``TIME_SECONDS``
+     - 31:0
+     - ``SECONDS``
+     - 0
+     - Seconds of the time of day. Read captures ``TIME_TICKS``.
+   * - 0x07C
+     - ``TIME_TICKS``
+     - 29:0
+     - ``TICKS``
+     - 0
+     - Clocks since the start of the second, captured at the last
+       ``TIME_SECONDS`` read
+   * -
+     -
+     - 30
+     - ``FREE_RUNNING``
+     - 0
+     - No PPS edge accepted since the flywheel took over, captured with
+       ``TICKS``
+   * - 0x080
+     - ``FIFO_LEVEL``
+     - 7:0
+     - ``BEATS``
+     - 0
+     - Record beats admitted to the FIFO and not yet read from it
+
+The C/N0 and holdover meanings are those of :doc:`holdover`, and the time and
+FIFO values those of :doc:`records`.
 
 ``ACQ_FREQ`` is captured from the acquisition unit at every verified event.
 ``ACQ_PEAK``, ``ACQ_METRIC`` and ``ACQ_OFFSET`` are captured at every
@@ -680,6 +863,18 @@ chain and the AGC deliver.
    * - 13
      - ``AGC_GAIN_LIMIT``
      - The AGC gain was limited to -24.0 or ``GAIN_MAX``
+   * - 14
+     - ``PPS_REJECT``
+     - A PPS edge fell outside the acceptance window and was rejected
+   * - 15
+     - ``PPS_MISSING``
+     - A second ended by flywheel because no PPS edge came in its window
+   * - 16
+     - ``RECORD_DROP``
+     - At least one record was dropped
+   * - 17
+     - ``HOLDOVER_SAT``
+     - A holdover estimate or its rate was limited
 
 Front end
 ~~~~~~~~~
@@ -1050,6 +1245,204 @@ Field formats are in :doc:`acquisition`. Every field here is restart class.
      - 0000
      - Verification threshold, log2 Q8.8
 
+C/N0 and holdover
+~~~~~~~~~~~~~~~~~
+
+Field formats are in :doc:`holdover`. Every field here is live class. The
+holdover unit also receives the ADC samples per loop sample, as the tracking
+unit does. The reset set suits 1 MSPS: 0.256 ms sub-blocks and intervals of
+2^15 loop samples (33 ms). An interval of 2^15 is the longest that passes the
+``HOLDOVER`` check at every legal loop rate, so a COMMIT that only changes the
+loop rate is never refused because of the reset C/N0 settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 22 10 32
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x1C0
+     - ``CN0_CFG``
+     - 3:0
+     - ``SUB_LOG2``
+     - 8
+     - Sub-block of 2^b loop samples, values above 10 act as 10
+   * -
+     -
+     - 12:8
+     - ``INTERVAL_LOG2``
+     - 0F
+     - C/N0 interval of 2^I loop samples, limited to b + 1 to 24
+   * -
+     -
+     - 31:16
+     - ``BW_DB``
+     - 20E8
+     - 10 log10(f_loop / 2^(b+1)), signed Q8.8 dB (32.91 dB)
+   * - 0x1C4
+     - ``HOLD_THRESH``
+     - 15:0
+     - ``LOSS_THRESH``
+     - 1E00
+     - Loss threshold, signed Q8.8 dB-Hz (30.0)
+   * -
+     -
+     - 31:16
+     - ``RECOVERY_THRESH``
+     - 2100
+     - Recovery threshold, signed Q8.8 dB-Hz (33.0), above ``LOSS_THRESH``
+   * - 0x1C8
+     - ``HOLD_QUALIFY``
+     - 15:0
+     - ``QUALIFY_THRESH``
+     - 2300
+     - Intervals below it never correct the estimates, signed Q8.8 dB-Hz
+       (35.0)
+   * -
+     -
+     - 19:16
+     - ``ALPHA_SHIFT``
+     - 2
+     - Frequency correction gain 2^-``ALPHA_SHIFT``, 1 to 15
+   * -
+     -
+     - 23:20
+     - ``BETA_SHIFT``
+     - 5
+     - Rate correction gain 2^-``BETA_SHIFT``, 1 to 15
+   * - 0x1CC
+     - ``HOLD_COUNT``
+     - 7:0
+     - ``LOSS_COUNT``
+     - 02
+     - Intervals below ``LOSS_THRESH`` that declare loss, 1 to 255
+   * -
+     -
+     - 15:8
+     - ``RECOVERY_COUNT``
+     - 02
+     - Intervals above ``RECOVERY_THRESH`` that declare recovery, 1 to 255
+   * -
+     -
+     - 31:16
+     - ``TIMEOUT``
+     - 0010
+     - C/N0 results in HOLDOVER before REACQUIRE
+
+Measurement
+~~~~~~~~~~~
+
+Field formats are in :doc:`measurement`. ``ACTIVE`` is restart class and
+``DUMP_LENGTH`` is live class, so each has a register of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 16 12 10 28
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Class
+     - Description
+   * - 0x1D0
+     - ``MEAS_ACTIVE``
+     - 3:0
+     - ``ACTIVE``
+     - F
+     - restart
+     - Measured channels, bit c for channel c. Channel 0 is always measured.
+   * - 0x1D4
+     - ``MEAS_DUMP``
+     - 19:0
+     - ``DUMP_LENGTH``
+     - 003E8
+     - live
+     - Loop samples per measurement record, 0 counts as 1. The reset value
+       gives 1 kHz at 1 MSPS.
+
+Time and records
+~~~~~~~~~~~~~~~~
+
+These registers are not shadowed (see Configuration sets). Their meaning is
+given in :doc:`records`. A write-only register reads as zero without error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 16 12 28
+
+   * - Offset
+     - Register
+     - Access
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x060
+     - ``PPS_PERIOD``
+     - RW
+     - 29:0
+     - ``PERIOD``
+     - 23C34600
+     - Nominal clocks per second (600,000,000), loaded at the first edge
+       after reset or a re-arm
+   * - 0x064
+     - ``PPS_WINDOW``
+     - RW
+     - 29:0
+     - ``WINDOW``
+     - 0000EA60
+     - Acceptance window in clocks on each side of the expected edge
+       (60,000, 100 ppm)
+   * - 0x068
+     - ``PPS_REARM``
+     - WO
+     - 0
+     - ``REARM``
+     - 0
+     - Write 1 to accept the next PPS edge wherever it falls
+   * - 0x06C
+     - ``SECONDS``
+     - WO
+     - 31:0
+     - ``SECONDS``
+     - 0
+     - Seconds for the next accepted edge. Any write with a strobe set loads
+       them, and bytes without a strobe are taken as zero.
+   * - 0x070
+     - ``RECORD_ENABLE``
+     - RW
+     - 0
+     - ``MEAS``
+     - 1
+     - Measurement records
+   * -
+     -
+     -
+     - 1
+     - ``EVENT``
+     - 1
+     - Event records
+   * -
+     -
+     -
+     - 2
+     - ``STATUS``
+     - 1
+     - Status records
+   * - 0x074
+     - ``STATUS_REQUEST``
+     - WO
+     - 0
+     - ``GO``
+     - 0
+     - Write 1 to send a status record
+
 Sequencer
 ~~~~~~~~~
 
@@ -1113,8 +1506,15 @@ Every field here is live class. The units of the waits are described in
      - 7:0
      - ``RECOVERY_BUDGET``
      - 04
-     - PLL-to-FLL returns allowed before the sequencer falls back to
-       SEARCH
+     - HOLDOVER entries and PLL-to-FLL returns allowed before the sequencer
+       falls back to REACQUIRE
+   * -
+     -
+     - 15:8
+     - ``REACQ_LIMIT``
+     - 04
+     - Failed narrow searches before REACQUIRE gives up for SEARCH, 0 acts
+       as 1
 
 Host NCO values
 ---------------
@@ -1163,7 +1563,14 @@ When requests meet
    * - Flag event and W1C clear of that flag in one clock
      - The flag stays set.
    * - ``NCO_FREQ_HI`` read without a ``NCO_FREQ_LO`` read before it
-     - Returns the value captured at the last ``NCO_FREQ_LO`` read.
+     - Returns the value captured at the last ``NCO_FREQ_LO`` read. The same
+       holds for ``ACQ_FREQ_HI``, ``HOLD_FREQ_HI``, ``HOLD_RATE`` and
+       ``TIME_TICKS``.
+   * - Restart commit in the middle of a measurement interval
+     - The interval is dropped without a record, and the next loop sample
+       starts a new one.
+   * - ``STATUS_REQUEST`` written while records of other types are queued
+     - The status record follows them in queue order (see :doc:`records`).
    * - Write to a configuration register after a COMMIT and before the
        boundary that applies it
      - Changes only the shadow set. The pending set is the one checked and

@@ -1,5 +1,6 @@
 mbt_reg_pkg.sv
 mbt_commit_check.sv
+mbt_reg_config.sv
 mbt_status_capture.sv
 mbt_apb_regs.sv
 mbt_sequencer.sv

@@ -1,19 +1,44 @@
-// Legality checks on the shadow configuration, two register stages
+// Legality checks on the shadow configuration, two register stages. The
+// output-rate product needs a third, so it starts a clock early from the values
+// that the shadow registers are about to take.
 module mbt_commit_check
   import mbt_pkg::*;
-(
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic  [CIC_RATIO_W-1:0] cic_ratio_i,
-    input  logic  [ HB_COUNT_W-1:0] hb_count_i,
-    input  logic  [FIR_DECIM_W-1:0] fir_decim_i,
-    input  logic  [      BIN_W-1:0] step_bins_i,
-    input  logic  [      BIN_W-1:0] inband_lo_i,
-    input  logic  [      BIN_W-1:0] inband_hi_i,
-    input  logic  [            1:0] window_half_i,
-    input  freq_t                   limit_lo_i,
-    input  freq_t                   limit_hi_i,
-    output logic  [            5:0] fail_o
+#(
+    // Reset shadow set, so the deeper stages agree with it from the release
+    parameter int unsigned RESET_RATIO_DECIM = 75,
+    parameter int unsigned RESET_HB_COUNT = 2,
+    parameter int unsigned RESET_DUMP_LENGTH = 1000,
+    parameter int unsigned RESET_INTERVAL = 15
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic  [CIC_RATIO_W-1:0] cic_ratio_i,
+    input logic  [ HB_COUNT_W-1:0] hb_count_i,
+    input logic  [FIR_DECIM_W-1:0] fir_decim_i,
+    input logic  [      BIN_W-1:0] step_bins_i,
+    input logic  [      BIN_W-1:0] inband_lo_i,
+    input logic  [      BIN_W-1:0] inband_hi_i,
+    input logic  [            1:0] window_half_i,
+    input freq_t                   limit_lo_i,
+    input freq_t                   limit_hi_i,
+
+    // Next shadow values for the output-rate product
+    input logic [CIC_RATIO_W-1:0] cic_ratio_next_i,
+    input logic [FIR_DECIM_W-1:0] fir_decim_next_i,
+    input logic [ HB_COUNT_W-1:0] hb_count_next_i,
+    input logic [     DUMP_W-1:0] dump_length_next_i,
+
+    // C/N0 and holdover
+    input logic    [     CN0_SUB_LOG2_W-1:0] sub_log2_i,
+    input logic    [CN0_INTERVAL_LOG2_W-1:0] interval_log2_i,
+    input cn0_db_t                           loss_thresh_i,
+    input cn0_db_t                           recovery_thresh_i,
+    input logic    [                    7:0] loss_count_i,
+    input logic    [                    7:0] recovery_count_i,
+    input logic    [                    3:0] alpha_shift_i,
+    input logic    [                    3:0] beta_shift_i,
+
+    output logic [7:0] fail_o
 );
 
   `include "mbt_assert.svh"
@@ -82,11 +107,115 @@ module mbt_commit_check
     end
   end
 
+  // Output rate, 600,000 <= max(dump, 1) x R x D x 2^(H+1) <= 600,000,000. The
+  // bounds are divided by 2^(H+1) instead, so the product stays R x D x dump.
+  // Stage 0 works on the next shadow values, stage 1 forms two partial
+  // products and stage 2 adds them in the compare.
+  localparam int unsigned RD_W = CIC_RATIO_W + FIR_DECIM_W;
+  localparam int unsigned PART_W = RD_W + DUMP_W / 2;
+  localparam int unsigned UPPER_W = PART_W + 1;
+  localparam int unsigned LOW_W = DUMP_W / 2;
+  localparam int unsigned OUT_MIN = 600_000;
+  localparam int unsigned OUT_MAX = 600_000_000;
+  localparam int unsigned TS_BITS = 32;
+  localparam int unsigned RESET_SHIFT = RESET_HB_COUNT + 1;
+  localparam logic [DUMP_W-1:0] RESET_DUMP = DUMP_W'(RESET_DUMP_LENGTH);
+
+  logic [      RD_W-1:0] rd_q;
+  logic [    DUMP_W-1:0] dump_q;
+  logic [HB_COUNT_W-1:0] out_hb_q;
+  logic [    DUMP_W-1:0] dump_next;
+
+  assign dump_next = (dump_length_next_i == '0) ? DUMP_W'(1) : dump_length_next_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_q     <= RD_W'(RESET_RATIO_DECIM);
+      dump_q   <= RESET_DUMP;
+      out_hb_q <= HB_COUNT_W'(RESET_HB_COUNT);
+    end else begin
+      rd_q     <= RD_W'(cic_ratio_next_i) * RD_W'(fir_decim_next_i);
+      dump_q   <= dump_next;
+      out_hb_q <= hb_count_next_i;
+    end
+  end
+
+  logic [PART_W-1:0] part_lo_q;
+  logic [PART_W-1:0] part_hi_q;
+  logic [      31:0] out_min_q;
+  logic [      31:0] out_max_q;
+  logic [       5:0] rd_bits_q;
+  logic [       5:0] ts_shift_q;
+  logic              holdover_fields_ok_q;
+
+  logic [       4:0] sub_used;
+  logic [       5:0] interval_used;
+  logic [       5:0] rd_bits;
+
+  // Interval as the C/N0 estimator limits it
+  assign sub_used = (sub_log2_i > CN0_SUB_LOG2_W'(10)) ? 5'd10 : 5'(sub_log2_i);
+  always_comb begin
+    if (6'(interval_log2_i) < 6'(sub_used) + 6'd1) begin
+      interval_used = 6'(sub_used) + 6'd1;
+    end else if (interval_log2_i > 5'd24) begin
+      interval_used = 6'd24;
+    end else begin
+      interval_used = 6'(interval_log2_i);
+    end
+  end
+
+  always_comb begin
+    rd_bits = '0;
+    for (int i = 0; i < RD_W; i++) begin
+      if (rd_q[i]) begin
+        rd_bits = 6'(i + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_lo_q            <= PART_W'(RESET_RATIO_DECIM) * PART_W'(RESET_DUMP[LOW_W-1:0]);
+      part_hi_q            <= PART_W'(RESET_RATIO_DECIM) * PART_W'(RESET_DUMP[DUMP_W-1:LOW_W]);
+      out_min_q            <= 32'((OUT_MIN + (1 << RESET_SHIFT) - 1) >> RESET_SHIFT);
+      out_max_q            <= 32'(OUT_MAX >> RESET_SHIFT);
+      rd_bits_q            <= 6'($clog2(RESET_RATIO_DECIM + 1));
+      ts_shift_q           <= 6'(RESET_SHIFT + RESET_INTERVAL);
+      holdover_fields_ok_q <= 1'b1;
+    end else begin
+      part_lo_q <= PART_W'(rd_q) * PART_W'(dump_q[LOW_W-1:0]);
+      part_hi_q <= PART_W'(rd_q) * PART_W'(dump_q[DUMP_W-1:LOW_W]);
+      out_min_q <= (32'(OUT_MIN) + (32'd1 << ({1'b0, out_hb_q} + 4'd1)) - 32'd1) >>
+          ({1'b0, out_hb_q} + 4'd1);
+      out_max_q <= 32'(OUT_MAX) >> ({1'b0, out_hb_q} + 4'd1);
+      rd_bits_q <= rd_bits;
+      ts_shift_q <= 6'(hb_count_i) + 6'd1 + interval_used;
+      holdover_fields_ok_q <= $signed(
+          loss_thresh_i
+      ) < $signed(
+          recovery_thresh_i
+      ) && loss_count_i != '0 && recovery_count_i != '0 && alpha_shift_i != '0 &&
+          beta_shift_i != '0;
+    end
+  end
+
   // Stage 2
   logic [SPAN_W-1:0] span;
-  logic              rate_ok;
-  logic              band_ok;
-  logic              limits_ok;
+  logic [UPPER_W-1:0] product_upper;
+  logic [LOW_W-1:0] product_low;
+  logic output_rate_ok;
+  logic holdover_ok;
+
+  assign product_upper = UPPER_W'(part_hi_q) + UPPER_W'(part_lo_q[PART_W-1:LOW_W]);
+  assign product_low = part_lo_q[LOW_W-1:0];
+  assign output_rate_ok =
+      ({product_upper, product_low} >= (UPPER_W + LOW_W)'(out_min_q)) &&
+      ({product_upper, product_low} <= (UPPER_W + LOW_W)'(out_max_q));
+  assign holdover_ok = holdover_fields_ok_q && (7'(rd_bits_q) + 7'(ts_shift_q) <= 7'(TS_BITS));
+
+  logic rate_ok;
+  logic band_ok;
+  logic limits_ok;
 
   assign span = SPAN_W'(ratio_decim_q) << ({1'b0, hb_count_q} + (HB_COUNT_W + 1)'(1));
   assign rate_ok = span >= SPAN_MIN && span <= SPAN_MAX;
@@ -99,7 +228,9 @@ module mbt_commit_check
     if (!rst_ni) begin
       fail_o <= '0;
     end else begin
-      fail_o <= ~{limits_ok, band_ok, rate_ok, hb_ok_q, decim_ok_q, ratio_ok_q};
+      fail_o <= ~{
+        holdover_ok, output_rate_ok, limits_ok, band_ok, rate_ok, hb_ok_q, decim_ok_q, ratio_ok_q
+      };
     end
   end
 

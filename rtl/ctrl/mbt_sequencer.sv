@@ -1,8 +1,9 @@
 // Receiver sequencer. ENABLE takes it from IDLE to SEARCH, acquisition events
-// carry it through VERIFY to FLL, and FLL convergence hands over to PLL. Every
-// wait has its own timeout, and a recovery budget bounds the number of PLL to
-// FLL returns before it falls back to SEARCH. The NCO owner, the tracking mode
-// and the AGC freeze are decoded from the state.
+// carry it through VERIFY to FLL, and FLL convergence hands over to PLL. A C/N0
+// loss parks the NCO with the holdover unit until recovery, and a timeout there
+// starts a narrow search in REACQUIRE. Every wait has its own limit, and a
+// recovery budget on HOLDOVER entries and PLL-to-FLL returns ends any cycle
+// between them in REACQUIRE.
 module mbt_sequencer
   import mbt_pkg::*;
 (
@@ -17,6 +18,11 @@ module mbt_sequencer
     input acq_event_e acq_event_i,
     input logic       fll_converged_i,
     input logic       pll_locked_i,
+    input logic       hold_low_i,
+    input logic       hold_loss_i,
+    input logic       hold_recovered_i,
+    input logic       hold_timeout_i,
+    input logic       hold_loaded_i,
 
     output seq_state_e                         state_o,
     output nco_owner_e                         owner_o,
@@ -24,7 +30,11 @@ module mbt_sequencer
     output track_ctrl_t                        track_ctrl_o,
     output logic                               agc_freeze_o,
     output logic                               agc_reset_gain_o,
-    output logic        [RECOVERY_COUNT_W-1:0] recovery_count_o
+    output logic        [RECOVERY_COUNT_W-1:0] recovery_count_o,
+    output logic        [                 7:0] reacq_failed_o,
+    output logic                               hold_o,
+    output logic                               seed_o,
+    output logic                               locked_o
 );
 
   `include "mbt_assert.svh"
@@ -39,6 +49,9 @@ module mbt_sequencer
   logic [BLOCK_W-1:0] block_q;
   logic [WAIT_W-1:0] dwell_q;
   logic [RECOVERY_COUNT_W-1:0] recovery_q;
+  logic [7:0] failed_q;
+  logic from_reacq_q;
+  logic seed_q;
   logic locked_seen_q;
   logic updated_q;
   logic cancel_q;
@@ -47,8 +60,12 @@ module mbt_sequencer
   logic reset_gain_q;
 
   logic fresh_search;
+  logic narrow_start;
   logic cancel;
   logic returned;
+  logic hold_entry;
+  logic sweep_end;
+  logic failed_out;
   logic leaving;
   logic dwell_held;
   logic exhausted;
@@ -69,14 +86,21 @@ module mbt_sequencer
   assign pll_expired = !locked_seen_q && wait_q >= cfg_i.pll_timeout;
   assign dwell_held = state_q == SEQ_PLL && pll_locked_i && dwell_q >= cfg_i.lock_dwell;
 
+  // Failed narrow searches, counted in REACQUIRE and in a VERIFY entered from it
+  assign sweep_end = acq_event_i == ACQ_EV_SWEEP_END &&
+      (state_q == SEQ_REACQUIRE || (state_q == SEQ_VERIFY && from_reacq_q));
+  assign failed_out = {1'b0, failed_q} + 9'd1 >= {1'b0, cfg_i.reacq_limit};
+
   // -------------------------------------------------------------------------
   // Transitions
   // -------------------------------------------------------------------------
   always_comb begin
     state_d      = state_q;
     fresh_search = 1'b0;
+    narrow_start = 1'b0;
     cancel       = 1'b0;
     returned     = 1'b0;
+    hold_entry   = 1'b0;
     if (!enable_i) begin
       state_d = SEQ_IDLE;
       cancel  = state_q != SEQ_IDLE;
@@ -99,7 +123,7 @@ module mbt_sequencer
             state_d = SEQ_FLL;
             cancel  = 1'b1;
           end else if (acq_event_i == ACQ_EV_REJECTED) begin
-            state_d = SEQ_SEARCH;
+            state_d = from_reacq_q ? SEQ_REACQUIRE : SEQ_SEARCH;
           end else if (verify_expired) begin
             state_d      = SEQ_SEARCH;
             fresh_search = 1'b1;
@@ -107,8 +131,11 @@ module mbt_sequencer
         end
         SEQ_FLL: begin
           if (exhausted) begin
-            state_d      = SEQ_SEARCH;
-            fresh_search = 1'b1;
+            state_d      = SEQ_REACQUIRE;
+            narrow_start = 1'b1;
+          end else if (hold_loss_i) begin
+            state_d    = SEQ_HOLDOVER;
+            hold_entry = 1'b1;
           end else if (updated_q && fll_converged_i) begin
             state_d = SEQ_PLL;
           end else if (fll_expired) begin
@@ -117,12 +144,33 @@ module mbt_sequencer
           end
         end
         SEQ_PLL: begin
-          if ((locked_seen_q && !pll_locked_i) || pll_expired) begin
+          if (hold_loss_i || (locked_seen_q && !pll_locked_i && hold_low_i)) begin
+            state_d    = SEQ_HOLDOVER;
+            hold_entry = 1'b1;
+          end else if ((locked_seen_q && !pll_locked_i) || pll_expired) begin
             state_d  = SEQ_FLL;
             returned = 1'b1;
           end
         end
-        // HOLDOVER and REACQUIRE are not entered in this release
+        SEQ_HOLDOVER: begin
+          if (hold_loaded_i && exhausted) begin
+            state_d      = SEQ_REACQUIRE;
+            narrow_start = 1'b1;
+          end else if (hold_loaded_i && hold_recovered_i) begin
+            state_d = SEQ_FLL;
+          end else if (hold_loaded_i && hold_timeout_i) begin
+            state_d      = SEQ_REACQUIRE;
+            narrow_start = 1'b1;
+          end
+        end
+        SEQ_REACQUIRE: begin
+          if (acq_event_i == ACQ_EV_CANDIDATE) begin
+            state_d = SEQ_VERIFY;
+          end else if (sweep_end && failed_out) begin
+            state_d      = SEQ_SEARCH;
+            fresh_search = 1'b1;
+          end
+        end
         default: begin
           state_d      = SEQ_SEARCH;
           fresh_search = 1'b1;
@@ -131,7 +179,7 @@ module mbt_sequencer
     end
   end
 
-  assign leaving = state_d != state_q || fresh_search;
+  assign leaving = state_d != state_q || fresh_search || narrow_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,14 +233,36 @@ module mbt_sequencer
     end
   end
 
-  // Recovery budget, cleared only by a held lock or a new search
+  // Recovery budget, cleared only by a held lock or a move to a search. Nothing
+  // counts in IDLE, SEARCH or REACQUIRE, so clearing while we stay there is the
+  // same as clearing on entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovery_q <= '0;
-    end else if (state_d == SEQ_IDLE || state_d == SEQ_SEARCH || dwell_held) begin
+    end else if (state_d == SEQ_IDLE || state_d == SEQ_SEARCH || state_d == SEQ_REACQUIRE ||
+                 dwell_held) begin
       recovery_q <= '0;
-    end else if (returned && recovery_q != '1) begin
+    end else if ((returned || hold_entry) && recovery_q != '1) begin
       recovery_q <= recovery_q + RECOVERY_COUNT_W'(1);
+    end
+  end
+
+  // Narrow search bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q     <= '0;
+      from_reacq_q <= 1'b0;
+      seed_q       <= 1'b0;
+    end else begin
+      if (narrow_start) begin
+        failed_q <= '0;
+      end else if (sweep_end && failed_q != '1) begin
+        failed_q <= failed_q + 8'd1;
+      end
+      if (state_q != SEQ_VERIFY) begin
+        from_reacq_q <= state_q == SEQ_REACQUIRE;
+      end
+      seed_q <= state_q == SEQ_VERIFY && state_d == SEQ_FLL;
     end
   end
 
@@ -209,8 +279,8 @@ module mbt_sequencer
       reset_gain_q    <= 1'b0;
       owner_prev_q    <= OWNER_HOST;
     end else begin
-      cancel_q        <= cancel || fresh_search;
-      start_pending_q <= fresh_search;
+      cancel_q        <= cancel || fresh_search || narrow_start;
+      start_pending_q <= fresh_search || narrow_start;
       start_q         <= start_pending_q && !leaving;
       reset_gain_q    <= fresh_search;
       owner_prev_q    <= owner;
@@ -235,7 +305,9 @@ module mbt_sequencer
     endcase
   end
 
-  assign track_ctrl_o.load = owner != owner_prev_q;
+  // The holdover load sets the NCO itself, so only a move to tracking or
+  // acquisition reloads the loop
+  assign track_ctrl_o.load = owner != owner_prev_q && owner != OWNER_HOLDOVER;
   assign acq_ctrl_o.start = start_q;
   assign acq_ctrl_o.narrow = start_q && state_q == SEQ_REACQUIRE;
   assign acq_ctrl_o.cancel = cancel_q;
@@ -244,6 +316,10 @@ module mbt_sequencer
   assign agc_freeze_o = !(state_q == SEQ_FLL || state_q == SEQ_PLL);
   assign agc_reset_gain_o = reset_gain_q;
   assign recovery_count_o = recovery_q;
+  assign reacq_failed_o = failed_q;
+  assign hold_o = state_q == SEQ_HOLDOVER;
+  assign seed_o = seed_q;
+  assign locked_o = state_q == SEQ_PLL && pll_locked_i;
 
   // -------------------------------------------------------------------------
   // Assertions
@@ -252,7 +328,13 @@ module mbt_sequencer
   `MBT_ASSERT(disable_to_idle_a, !enable_i |=> state_q == SEQ_IDLE, clk_i, rst_ni)
   `MBT_ASSERT(start_after_cancel_a, acq_ctrl_o.start |-> !acq_ctrl_o.cancel && $past
                                     (acq_ctrl_o.cancel), clk_i, rst_ni)
-  `MBT_ASSERT(not_entered_a, state_q != SEQ_HOLDOVER && state_q != SEQ_REACQUIRE, clk_i, rst_ni)
+  `MBT_ASSERT(state_legal_a, state_q != 3'd7, clk_i, rst_ni)
+  `MBT_ASSERT(narrow_only_reacquire_a, acq_ctrl_o.narrow |-> state_q == SEQ_REACQUIRE, clk_i,
+              rst_ni)
+  `MBT_ASSERT(
+      holdover_leaves_after_load_a,
+      (state_q == SEQ_HOLDOVER && !hold_loaded_i && enable_i && !restart_i) |=> state_q == SEQ_HOLDOVER,
+      clk_i, rst_ni)
   `MBT_ASSERT(agc_runs_only_tracking_a, !agc_freeze_o |-> owner_o == OWNER_TRACK, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
@@ -328,5 +410,7 @@ module mbt_sequencer
 
   `MBT_COVER(pll_return_c, returned, clk_i, rst_ni)
   `MBT_COVER(budget_exhausted_c, state_q == SEQ_FLL && exhausted, clk_i, rst_ni)
+  `MBT_COVER(holdover_recovered_c, state_q == SEQ_HOLDOVER && state_d == SEQ_FLL, clk_i, rst_ni)
+  `MBT_COVER(reacquire_gave_up_c, state_q == SEQ_REACQUIRE && state_d == SEQ_SEARCH, clk_i, rst_ni)
 
 endmodule

@@ -7,16 +7,24 @@ module mbt_status_capture
     input  logic               rst_ni,
     input  logic               snapshot_nco_i,
     input  logic               snapshot_acq_i,
+    input  logic               snapshot_hold_i,
+    input  logic               snapshot_time_i,
     input  logic        [31:0] nco_freq_hi_i,
     input  rate_t              nco_rate_i,
     input  acq_status_t        acq_status_i,
+    input  logic        [31:0] hold_freq_hi_i,
+    input  rate_t              hold_rate_i,
+    input  logic        [31:0] time_ticks_i,
     output logic        [31:0] nco_freq_hi_o,
     output logic        [31:0] nco_rate_o,
     output logic        [31:0] acq_freq_lo_o,
     output logic        [31:0] acq_freq_hi_o,
     output logic        [31:0] acq_peak_o,
     output logic        [31:0] acq_metric_o,
-    output logic        [31:0] acq_offset_o
+    output logic        [31:0] acq_offset_o,
+    output logic        [31:0] hold_freq_hi_o,
+    output logic        [31:0] hold_rate_o,
+    output logic        [31:0] time_ticks_o
 );
 
   `include "mbt_assert.svh"
@@ -36,6 +44,9 @@ module mbt_status_capture
       nco_freq_hi_o <= '0;
       nco_rate_o    <= '0;
       acq_freq_hi_o <= '0;
+      hold_freq_hi_o <= '0;
+      hold_rate_o    <= '0;
+      time_ticks_o   <= '0;
     end else begin
       if (snapshot_nco_i) begin
         nco_freq_hi_o <= nco_freq_hi_i;
@@ -43,6 +54,13 @@ module mbt_status_capture
       end
       if (snapshot_acq_i) begin
         acq_freq_hi_o <= acq_freq_q[63:32];
+      end
+      if (snapshot_hold_i) begin
+        hold_freq_hi_o <= hold_freq_hi_i;
+        hold_rate_o    <= hold_rate_i;
+      end
+      if (snapshot_time_i) begin
+        time_ticks_o <= time_ticks_i;
       end
     end
   end
