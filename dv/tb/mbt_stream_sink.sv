@@ -32,11 +32,13 @@ module mbt_stream_sink #(
   ready_mode_e ready_mode = READY_ALWAYS;
   int unsigned ready_per_mille = 500;
   bit ready_script[$];
-  expect_mode_e expect_mode = EXPECT_SILENT;
-  int unsigned record_beats_max = 64;
+  expect_mode_e expect_mode = EXPECT_ANY;
+  int unsigned record_beats_max = 6;
   // Sequence number field of the header beat; width 0 turns the check off
-  int unsigned seq_lsb = 0;
-  int unsigned seq_w = 0;
+  int unsigned seq_lsb = 40;
+  int unsigned seq_w = 16;
+  // Header layout checks of the record format
+  bit check_headers = 1'b1;
   int log_fd = 0;
 
   // Results
@@ -50,6 +52,7 @@ module mbt_stream_sink #(
   beat_t expected[$];
   int unsigned script_position = 0;
   int unsigned beat_in_record = 0;
+  int unsigned record_beats = 0;
   logic [DATA_W-1:0] last_seq = '0;
   bit seq_seen = 1'b0;
   longint unsigned cycle = 0;
@@ -137,8 +140,15 @@ module mbt_stream_sink #(
 
   always @(posedge clk_i) begin
     if (rst_ni !== 1'b1) begin
-      if (tvalid_i !== 1'b0) fail("tvalid not low in reset");
+      // The first edge is skipped, since the start state is random until it.
+      if (cycle > 0 && tvalid_i !== 1'b0) fail("tvalid not low in reset");
       stalled_q <= 1'b0;
+      // A reset ends the stream, so a record cut by it is logged and forgotten.
+      if (seq_seen || beat_in_record != 0) begin
+        if (log_fd != 0) $fdisplay(log_fd, "R %0d %0d", cycle, beat_in_record);
+        beat_in_record = 0;
+        seq_seen = 1'b0;
+      end
     end else begin
       checked_cycles++;
       if ($isunknown(tvalid_i)) fail("tvalid unknown");
@@ -165,16 +175,21 @@ module mbt_stream_sink #(
     logic [DATA_W-1:0] seq;
 
     beats++;
-    if (log_fd != 0) $fdisplay(log_fd, "%0d %0d %h", cycle, last, data);
+    if (log_fd != 0) $fdisplay(log_fd, "B %0d %0d %h", cycle, last, data);
 
-    // header beat carries the sequence number
+    // header beat carries the sequence number, from 0 after reset
     if (beat_in_record == 0 && seq_w != 0) begin
       seq = (data >> seq_lsb) & ((DATA_W'(1) << seq_w) - 1);
       if (seq_seen && seq != ((last_seq + 1) & ((DATA_W'(1) << seq_w) - 1)))
         fail($sformatf("sequence number %0d after %0d", seq, last_seq));
+      if (!seq_seen && seq != 0) fail($sformatf("first sequence number after reset %0d", seq));
       last_seq = seq;
       seq_seen = 1'b1;
     end
+    if (beat_in_record == 0 && check_headers) check_header(data);
+    if (check_headers && record_beats != 0 && last !== (beat_in_record + 1 == record_beats))
+      fail($sformatf("tlast %0d on beat %0d of a %0d-beat record", last, beat_in_record,
+                     record_beats));
 
     if (expect_mode == EXPECT_FILE) begin
       if (expected.size() == 0) fail($sformatf("unexpected beat %h", data));
@@ -197,10 +212,33 @@ module mbt_stream_sink #(
     if (last) begin
       records++;
       beat_in_record = 0;
+      record_beats = 0;
     end else begin
       beat_in_record++;
       if (beat_in_record >= record_beats_max) fail("record longer than the longest type");
     end
+  endfunction
+
+  // Type, length and reserved bits of a header beat
+  function automatic void check_header(input logic [DATA_W-1:0] data);
+    int unsigned kind;
+    int unsigned count;
+
+    kind = int'(data[63:60]);
+    count = int'(data[59:56]);
+    record_beats = count;
+    case (kind)
+      1: if (count < 3 || count > 6) fail($sformatf("measurement record of %0d beats", count));
+      2: if (count != 3 && count != 4) fail($sformatf("event record of %0d beats", count));
+      3: if (count != 5) fail($sformatf("status record of %0d beats", count));
+      default: begin
+        fail($sformatf("record type %0d in header %h", kind, data));
+        record_beats = 0;
+      end
+    endcase
+    if (data[39:35] != 0 || data[31:27] != 0) fail($sformatf("reserved header bits set: %h", data));
+    if (kind != 1 && data[25:16] != 0)
+      fail($sformatf("measurement-only header bits set in type %0d: %h", kind, data));
   endfunction
 
 endmodule

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compares what a main-path run observed over APB with the model."""
+"""Compares what a top-level run observed over APB and on the stream with the model."""
 
 import argparse
 import json
@@ -8,7 +8,217 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
+from mbt_model import records as record_model  # noqa: E402
 from mbt_model import top  # noqa: E402
+
+MEAS, EVENT, STATUS = 1, 2, 3
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def read_stream(path):
+    """Records per reset epoch, as dicts of decoded fields."""
+    epochs = [[]]
+    beats = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            try:
+                if words[0] == "R":
+                    if beats:
+                        epochs[-1].append({"cut": True, "cycle": beats[0][0], "beats": len(beats)})
+                    beats = []
+                    epochs.append([])
+                elif words[0] == "B":
+                    beats.append((int(words[1]), int(words[3], 16)))
+                    if words[2] == "1":
+                        epochs[-1].append(decode(beats))
+                        beats = []
+                else:
+                    raise ValueError(words[0])
+            except (IndexError, ValueError) as error:
+                raise SystemExit(f"{path}:{number}: cannot parse {line.strip()!r}") from error
+    if beats:
+        raise SystemExit(f"{path}: stream ends inside a record")
+    return epochs
+
+
+def decode(beats):
+    cycle = beats[0][0]
+    words = [b for _, b in beats]
+    h = words[0]
+    r = {
+        "cut": False, "cycle": cycle, "words": words,
+        "type": h >> 60, "beats": (h >> 56) & 15, "sequence": (h >> 40) & 0xFFFF,
+        "state": (h >> 32) & 7, "pps_reject": (h >> 26) & 1, "time_late": (h >> 25) & 1,
+        "meas_sat": (h >> 24) & 1, "sat": (h >> 16) & 0xFF, "dropped": h & 0xFFFF,
+    }
+    if len(words) > 1:
+        t = words[1]
+        r.update(seconds=t >> 32, free=(t >> 31) & 1, ticks=t & ((1 << 30) - 1))
+    if len(words) > 2:
+        b = words[2]
+        if r["type"] == MEAS:
+            r.update(active=b >> 60, last_index=(b >> 44) & 0xFFFF, power=signed(b, 16) / 256.0,
+                     channels={})
+            for w in words[3:]:
+                r["channels"][w >> 62] = (signed(w, 16) / 256.0, signed(w >> 16, 16) * 180.0 / 32768)
+        elif r["type"] == EVENT:
+            r["source"] = b >> 62
+            if r["source"] == 1:
+                r.update(src=(b >> 3) & 7, dst=b & 7)
+            else:
+                r.update(event=(b >> 59) & 7, sweep=(b >> 43) & 0xFFFF, peak=(b >> 33) & 0x3FF,
+                         freq=signed(words[3], 64) if len(words) > 3 else None)
+        elif r["type"] == STATUS:
+            r.update(nco_freq=signed(b, 64), frozen=(words[4] >> 3) & 1 if len(words) > 4 else None)
+    return r
+
+
+def check_structure(epochs):
+    """Rules every record obeys, whatever the test."""
+    failures = []
+    for e, epoch in enumerate(epochs):
+        whole = [r for r in epoch if not r["cut"]]
+        cut = [i for i, r in enumerate(epoch) if r["cut"]]
+        if cut and cut != [len(epoch) - 1]:
+            failures.append(f"epoch {e}: a record cut other than by the reset")
+        for i, r in enumerate(whole):
+            if r["sequence"] != i & 0xFFFF:
+                failures.append(f"epoch {e}: record {i} has sequence {r['sequence']}")
+            if len(r["words"]) != r["beats"]:
+                failures.append(f"epoch {e}: record {i} has {len(r['words'])} beats, header says {r['beats']}")
+                continue
+            if r["type"] == MEAS:
+                mask = r["active"]
+                wanted = [k for k in (1, 2, 3) if mask >> k & 1]
+                if not mask & 1 or sorted(r["channels"]) != wanted or r["beats"] != 3 + len(wanted):
+                    failures.append(f"epoch {e}: measurement record {i} active {mask:x} "
+                                    f"channels {sorted(r['channels'])}")
+                if [w >> 62 for w in r["words"][3:]] != wanted:
+                    failures.append(f"epoch {e}: measurement record {i} channels out of order")
+            elif r["type"] == EVENT:
+                if r["source"] == 1 and (r["beats"] != 3 or r["state"] != r["dst"]):
+                    failures.append(f"epoch {e}: transition record {i} beats {r['beats']} "
+                                    f"state {r['state']} to {r['dst']}")
+                if r["source"] == 2 and (r["beats"] != 4 or r["event"] == 0):
+                    failures.append(f"epoch {e}: acquisition record {i} beats {r['beats']} event {r['event']}")
+                if r["source"] not in (1, 2):
+                    failures.append(f"epoch {e}: event record {i} source {r['source']}")
+        # transitions chain from IDLE, and time never steps back without a load
+        previous = 0
+        for r in whole:
+            if r["type"] == EVENT and r["source"] == 1:
+                if r["src"] != previous:
+                    failures.append(f"epoch {e}: transition from {r['src']} after one to {previous}")
+                previous = r["dst"]
+    return failures
+
+
+def transitions(epoch):
+    return [(r["src"], r["dst"]) for r in epoch
+            if not r["cut"] and r["type"] == EVENT and r["source"] == 1]
+
+
+def meas_records(epoch):
+    return [r for r in epoch if not r["cut"] and r["type"] == MEAS]
+
+
+def check_spacing(expected, records, restarts=()):
+    """Consecutive measurement records one interval apart in sets and in time."""
+    failures = []
+    dump = expected["dump_length"]
+    spacing = expected["meas_spacing_ticks"]
+    for a, b in zip(records, records[1:]):
+        if any(a["cycle"] < c < b["cycle"] for c in restarts):
+            continue
+        if (b["last_index"] - a["last_index"]) & 0xFFFF != dump & 0xFFFF:
+            failures.append(f"measurement records {a['sequence']} and {b['sequence']}: set index "
+                            f"{a['last_index']} then {b['last_index']}, expected {dump} apart")
+        if a["seconds"] == b["seconds"] and b["ticks"] - a["ticks"] != spacing:
+            failures.append(f"measurement records {a['sequence']} and {b['sequence']}: "
+                            f"{b['ticks'] - a['ticks']} clocks apart, expected {spacing}")
+        if b["time_late"] or a["time_late"]:
+            failures.append(f"measurement record {b['sequence']} has TIME_LATE")
+    return failures
+
+
+def check_acquisition(expected, epoch):
+    """Candidate before every VERIFY entry, verified line before every FLL entry."""
+    failures = []
+    bin_units = expected["bin_hz"] * top.FREQ_UNITS_PER_HZ
+    last_acq = None
+    for r in epoch:
+        if r["cut"] or r["type"] != EVENT:
+            continue
+        if r["source"] == 2:
+            if r["state"] not in (1, 2, 6):
+                failures.append(f"acquisition event {r['event']} in state {r['state']}")
+            last_acq = r
+            continue
+        if (r["src"], r["dst"]) in ((1, 2), (6, 2)):
+            if last_acq is None or last_acq["event"] != 1:
+                failures.append(f"VERIFY entered at record {r['sequence']} without a candidate record")
+        if (r["src"], r["dst"]) == (2, 3):
+            if last_acq is None or last_acq["event"] != 2:
+                failures.append(f"FLL entered at record {r['sequence']} without a verified record")
+            else:
+                error = (last_acq["freq"] - expected["carrier_freq"]) / bin_units
+                print(f"verified record {error:+.3f} bins from the carrier")
+                if abs(error) > expected["acq_tolerance_bins"]:
+                    failures.append(f"verified record {error:+.3f} bins off, limit 0.5")
+        last_acq = None if r["dst"] not in (1, 2, 6) else last_acq
+    return failures
+
+
+def check_levels(expected, epoch, locked_cycle):
+    """Channel-0 power and relative amplitude and phase in lock."""
+    failures = []
+    start = locked_cycle + 2 * expected["meas_spacing_ticks"]
+    later = [r["cycle"] for r in epoch if not r["cut"] and r["type"] == EVENT and r["source"] == 1
+             and r["cycle"] > locked_cycle]
+    stop = min(later) if later else float("inf")
+    used = [r for r in meas_records(epoch) if start < r["cycle"] < stop and r["state"] == 4]
+    if len(used) < expected["meas_records"] - 2:
+        failures.append(f"{len(used)} measurement records in lock, expected at least "
+                        f"{expected['meas_records'] - 2}")
+    for r in used:
+        error = r["power"] - expected["power_db"]
+        print(f"record {r['sequence']}: power {r['power']:+.4f} dB, model {expected['power_db']:+.4f}")
+        if abs(error) > expected["power_tolerance_db"]:
+            failures.append(f"record {r['sequence']}: power {error:+.4f} dB off the model")
+        if r["active"] != expected["active"] | 1:
+            failures.append(f"record {r['sequence']}: active {r['active']:x}")
+        for k, (gain_db, phase_deg) in enumerate(expected["channels"], 1):
+            if not expected["active"] >> k & 1:
+                continue
+            rel_db, rel_deg = r["channels"].get(k, (None, None))
+            if rel_db is None:
+                failures.append(f"record {r['sequence']}: no channel {k}")
+                continue
+            db_error = rel_db - gain_db
+            deg_error = (rel_deg - phase_deg + 180.0) % 360.0 - 180.0
+            print(f"  channel {k}: {rel_db:+.4f} dB {rel_deg:+.3f} deg, "
+                  f"errors {db_error:+.4f} dB {deg_error:+.3f} deg")
+            if abs(db_error) > expected["rel_tolerance_db"]:
+                failures.append(f"record {r['sequence']} channel {k}: {db_error:+.4f} dB off")
+            if abs(deg_error) > expected["rel_tolerance_deg"]:
+                failures.append(f"record {r['sequence']} channel {k}: {deg_error:+.3f} deg off")
+    return failures
+
+
+def read_marks(path):
+    """Other observed lines, by kind: lists of (cycle, words)."""
+    marks = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 2:
+                marks.setdefault(words[1], []).append((int(words[0]), words[2:]))
+    return marks
 
 
 def read_observed(path):
@@ -75,6 +285,150 @@ def check_lock(expected, states, acq, nco):
     return failures
 
 
+def check_pps(out, marks, epochs):
+    """TIME reads against the time model, fitted over two fixed latencies."""
+    failures = []
+    released = max((c for c, w in marks.get("reset", []) if w[:1] == ["released"]), default=None)
+    reads = [tuple(int(w) for w in words) for _, words in marks.get("time", [])]
+    edges = [int(words[0]) for _, words in marks.get("pps", [])]
+    if released is None or not reads or not edges:
+        return ["missing time reads, PPS edges or the reset mark"]
+    last = max(c for c, *_ in reads)
+    found = None
+    for sync in range(0, 7):
+        edge_clocks = {e + sync - released for e in edges}
+        model = record_model.Timestamp()
+        seen = {}
+        wanted = {c - released for c, *_ in reads}
+        for m in range(last - released + 12):
+            for lag in range(0, 12):
+                if m + lag in wanted:
+                    seen[(m + lag, lag)] = model.time()
+            model.step(m in edge_clocks, False, m == 0, 1000, 30_000, 300)
+        for lag in range(0, 12):
+            got = [(c - released, s, t, f) for c, s, t, f in reads]
+            if all(seen.get((m, lag)) == (s, t, bool(f)) for m, s, t, f in got):
+                found = (sync, lag)
+                break
+        if found:
+            break
+    if not found:
+        model_view = "no synchronizer and read latency make every TIME read match the model"
+        failures.append(model_view)
+    else:
+        print(f"{len(reads)} TIME reads match the model (edge latency {found[0]}, read latency {found[1]})")
+
+    status = [r for r in epochs[-1] if not r["cut"] and r["type"] == STATUS]
+    times = [(r["seconds"], r["ticks"]) for r in status]
+    if times != sorted(times) or len(set(times)) != len(times):
+        failures.append("status record times not strictly increasing")
+    rejects = [r["sequence"] for r in status if r["pps_reject"]]
+    free = [r["sequence"] for r in status if r["free"]]
+    print(f"{len(status)} status records, PPS_REJECT on {rejects}, FREE_RUNNING on {free}")
+    if len(rejects) != 1:
+        failures.append(f"PPS_REJECT on records {rejects}, expected exactly one")
+    if not free or not any(r["seconds"] >= 1000 for r in status if r["free"]):
+        failures.append("no free-running record after the missing PPS")
+    if not all(r["seconds"] >= 1000 for r in status if r["ticks"] and r["cycle"] > edges[0] + 50):
+        failures.append("seconds load of 1000 not applied at the first edge")
+    return failures
+
+
+def check_backpressure(marks, epochs):
+    failures = []
+    records = [r for r in epochs[-1] if not r["cut"]]
+    requests = int(marks["requests"][-1][1][0])
+    level = int(marks["fifo_level"][-1][1][0])
+    dropped = sum(r["dropped"] for r in records)
+    kinds = {r["type"] for r in records}
+    print(f"{requests} requests, {len(records)} records, {dropped} reported dropped, level {level}")
+    if kinds != {STATUS}:
+        failures.append(f"record types {kinds} with only status records enabled")
+    if len(records) + dropped != requests:
+        failures.append(f"{len(records)} records and {dropped} drops for {requests} requests")
+    if level + 2 != 5 * (len(records) - 1):
+        failures.append(f"FIFO_LEVEL {level} with {len(records) - 1} records admitted, "
+                        "expected five beats each less the two in the transmitter")
+    if not dropped:
+        failures.append("nothing was dropped")
+    for r in records:
+        if r["nco_freq"] != 0 or r["frozen"] != 1:
+            failures.append(f"status record {r['sequence']}: NCO {r['nco_freq']} frozen {r['frozen']}")
+    return failures
+
+
+def check_reset_flight(epochs):
+    failures = []
+    if len(epochs) < 2:
+        return [f"{len(epochs)} reset epochs in the stream log"]
+    before = epochs[-2]
+    after = [r for r in epochs[-1] if not r["cut"]]
+    if not before or not before[-1]["cut"]:
+        failures.append("no record was cut by the reset")
+    if len(after) < 2 or any(r["type"] != STATUS for r in after):
+        failures.append(f"{len(after)} records after the reset, expected two status records")
+    elif after[0]["dropped"] or after[-1]["seconds"] != 1 or after[-1]["free"]:
+        failures.append(f"after the reset: dropped {after[0]['dropped']}, "
+                        f"time {after[-1]['seconds']} s free {after[-1]['free']}")
+    return failures
+
+
+def check_records(opts, out, epochs):
+    failures = check_structure(epochs)
+    marks = read_marks(out / "observed.txt")
+    expected_path = out / "expect.json"
+    expected = json.loads(expected_path.read_text(encoding="ascii")) if expected_path.exists() else {}
+    epoch = epochs[-1]
+    test = opts.test
+    if "transitions" in expected:
+        wanted = [tuple(t) for t in expected["transitions"]]
+        seen = transitions(epochs[0] if test == "stream_records" else epoch)
+        print(f"transition records {seen}")
+        if seen != wanted:
+            failures.append(f"transition records {seen}, model {wanted}")
+    if "carrier_freq" in expected:
+        failures += check_acquisition(expected, epoch)
+    if "meas_spacing_ticks" in expected:
+        restarts = [c for c, _ in marks.get("restart", [])]
+        meas = meas_records(epochs[0] if test == "stream_records" else epoch)
+        print(f"{len(meas)} measurement records")
+        if not meas:
+            failures.append("no measurement record")
+        failures += check_spacing(expected, meas, restarts)
+    if expected.get("meas_records"):
+        failures += check_levels(expected, epoch, marks["locked"][0][0])
+    if test == "seq_commit_pll":
+        commit = marks["restart"][0][0]
+        after = [r for r in meas_records(epoch) if r["cycle"] > commit]
+        before = [r for r in meas_records(epoch) if r["cycle"] < commit]
+        if not after or not before:
+            failures.append("no measurement record on both sides of the restart commit")
+        else:
+            gap = after[0]["cycle"] - before[-1]["cycle"]
+            print(f"measurement records {gap} clocks apart across the restart")
+            if gap <= expected["meas_spacing_ticks"] + 100_000:
+                failures.append(f"interval across the restart not dropped ({gap} clocks)")
+    if test == "seq_holdover":
+        freq, rate = (int(w) for w in marks["nco"][-1][1][1:3]) if "nco" in marks else (None, None)
+        if freq is None:
+            failures.append("no NCO reading in HOLDOVER")
+        else:
+            error_hz = (freq - expected["carrier_freq"]) / top.FREQ_UNITS_PER_HZ
+            rate_hz_s = rate / top.RATE_UNITS_PER_HZ_S
+            print(f"held NCO {error_hz:+.2f} Hz from the carrier, rate {rate_hz_s:+.1f} Hz/s")
+            if abs(error_hz) > expected["hold_freq_tolerance_hz"]:
+                failures.append(f"held NCO {error_hz:+.2f} Hz off")
+            if abs(rate_hz_s) > expected["hold_rate_tolerance_hz_s"]:
+                failures.append(f"held rate {rate_hz_s:+.1f} Hz/s")
+    if test == "rec_pps_time":
+        failures += check_pps(out, marks, epochs)
+    if test == "rec_backpressure":
+        failures += check_backpressure(marks, epochs)
+    if test == "rec_reset_flight":
+        failures += check_reset_flight(epochs)
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -83,16 +437,16 @@ def main():
     opts = parser.parse_args()
     out = Path(opts.out)
 
-    if not opts.test.startswith("main_"):
-        print("checked in the simulation only")
-        return 0
-
-    expected = json.loads((out / "expect.json").read_text(encoding="ascii"))
-    states, acq, nco = read_observed(out / "observed.txt")
-    if opts.test == "main_enable_abort":
-        failures = [] if nco.get("abort") else ["no NCO reading after the abort"]
-    else:
-        failures = check_lock(expected, states, acq, nco)
+    epochs = read_stream(out / "records.txt")
+    failures = check_records(opts, out, epochs)
+    print(f"{sum(len(e) for e in epochs)} records in {len(epochs)} reset epochs")
+    if opts.test.startswith("main_"):
+        expected = json.loads((out / "expect.json").read_text(encoding="ascii"))
+        states, acq, nco = read_observed(out / "observed.txt")
+        if opts.test == "main_enable_abort":
+            failures += [] if nco.get("abort") else ["no NCO reading after the abort"]
+        else:
+            failures += check_lock(expected, states, acq, nco)
     for failure in failures:
         print(f"ERROR: {failure}")
     print("check passed" if not failures else f"{len(failures)} mismatches")

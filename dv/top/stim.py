@@ -2,6 +2,7 @@
 """Stimulus and register scripts for the top-level tests."""
 
 import argparse
+import json
 import sys
 from pathlib import Path
 
@@ -82,18 +83,27 @@ def reset_script(skip=()):
     s = Script()
     s.note("reset values")
     order = sorted(regs.REGISTERS, key=lambda r: r.offset)
-    # The upper halves read zero before the first read of their _LO register.
-    for name in ("NCO_FREQ_HI", "NCO_RATE", "ACQ_FREQ_HI"):
+    # Captured values read zero before the first read of their _LO register.
+    for name in CAPTURED:
         s.read(name, 0)
     for r in order:
-        if r.name in skip:
+        if r.name in skip or r.name in CAPTURED:
             continue
         s.read(r.name, 0 if r.access == "WO" else r.reset)
     return s
 
 
+# Registers that return the value captured by the read of another one
+CAPTURED = ("NCO_FREQ_HI", "NCO_RATE", "ACQ_FREQ_HI", "HOLD_FREQ_HI", "HOLD_RATE", "TIME_TICKS")
+
+
 def config_registers():
     return [r for r in regs.REGISTERS if r.shadowed]
+
+
+def direct_registers():
+    """Read-write registers outside the shadow set, CONTROL aside."""
+    return [r for r in regs.REGISTERS if r.access == "RW" and not r.shadowed and r.name != "CONTROL"]
 
 
 def dirty_script(rng):
@@ -113,7 +123,7 @@ def readback_script(rng):
     s = Script()
     s.note("shadow read-back")
     patterns = [0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A]
-    for r in config_registers():
+    for r in config_registers() + direct_registers():
         values = patterns + [int(v) for v in rng.integers(0, 1 << 32, 2)]
         for value in values:
             s.write(r.name, value)
@@ -140,7 +150,7 @@ def _active_reset(s):
 def strobe_script(rng):
     s = Script()
     s.note("byte strobes on every read-write register")
-    for r in config_registers():
+    for r in config_registers() + direct_registers():
         value = int(rng.integers(0, 1 << 32)) & r.mask
         s.write(r.name, value)
         for strb in [0x0] + [int(v) for v in rng.integers(1, 16, 4)]:
@@ -154,7 +164,7 @@ def strobe_script(rng):
 
     # COMMIT takes bits with a low strobe as zero
     s.note("COMMIT strobes")
-    for r in config_registers():
+    for r in config_registers() + direct_registers():
         s.write(r.name, r.reset)
     legal = regs.reset_values()
     legal["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=100)
@@ -259,6 +269,12 @@ def random_set(rng, base):
         values[name + "_HI"] = (value >> 32) & FULL
     values["FE_PHASE"] = int(rng.integers(0, 1 << 24))
     values[f"DEC_COEF{int(rng.integers(0, 63))}"] = int(rng.integers(0, 1 << 18))
+    values["MEAS_ACTIVE"] = int(rng.integers(0, 16))
+    decim = max(r, 1) * 2 * (1 << h) * max(d, 1)
+    slowest = max(-(-600_000 // decim), 1)
+    values["MEAS_DUMP"] = int(rng.choice([slowest, slowest, 0, int(rng.integers(0, 1 << 20))]))
+    values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=int(rng.integers(0, 16)),
+                                  INTERVAL_LOG2=int(rng.choice([10, 12, rng.integers(0, 32)])))
     return values
 
 
@@ -311,6 +327,15 @@ def commit_script(rng):
         },
         "limits equal": {"FE_FMIN_LO": 5, "FE_FMIN_HI": 0, "FE_FMAX_LO": 5, "FE_FMAX_HI": 0},
         "limits crossed": {"FE_FMIN_HI": 0x00000001, "FE_FMAX_HI": 0x00000000},
+        "records above 1 kHz": {"MEAS_DUMP": regs.pack("MEAS_DUMP", DUMP_LENGTH=100)},
+        "records below 1 Hz": {"MEAS_DUMP": regs.pack("MEAS_DUMP", DUMP_LENGTH=1_000_001)},
+        "dump length 0 at 1 MSPS": {"MEAS_DUMP": 0},
+        "loss threshold at recovery": {"HOLD_THRESH": 0x21002100},
+        "loss count 0": {"HOLD_COUNT": regs.pack("HOLD_COUNT", LOSS_COUNT=0)},
+        "recovery count 0": {"HOLD_COUNT": regs.pack("HOLD_COUNT", RECOVERY_COUNT=0)},
+        "alpha shift 0": {"HOLD_QUALIFY": regs.pack("HOLD_QUALIFY", ALPHA_SHIFT=0)},
+        "beta shift 0": {"HOLD_QUALIFY": regs.pack("HOLD_QUALIFY", BETA_SHIFT=0)},
+        "interval too long for the chain": {"CN0_CFG": regs.pack("CN0_CFG", INTERVAL_LOG2=23)},
     }
     legal_cases = {
         "largest legal step": {
@@ -324,6 +349,7 @@ def commit_script(rng):
         "slowest loop rate": {
             "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=3),
             "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=5, FIR_DECIM=1),
+            "CN0_CFG": regs.pack("CN0_CFG", INTERVAL_LOG2=12),
         },
         "lowest ratio near the fastest loop rate": {
             "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=19, CIC_SHIFT=28),
@@ -337,6 +363,10 @@ def commit_script(rng):
             "ACQ_SETTLE": 0x00050040,
             "ACQ_THRESH": 0x06000452,
         },
+        "slowest records": {"MEAS_DUMP": regs.pack("MEAS_DUMP", DUMP_LENGTH=500_000)},
+        "longest interval": {"CN0_CFG": regs.pack("CN0_CFG", INTERVAL_LOG2=21)},
+        "negative thresholds": {"HOLD_THRESH": 0xFF00F000},
+        "measured channels": {"MEAS_ACTIVE": 0x4, "MEAS_DUMP": regs.pack("MEAS_DUMP", DUMP_LENGTH=5000)},
         "phase and limits": {
             "FE_PHASE": 0xABCDEF,
             "FE_FMIN_LO": 0x11111111,
@@ -380,6 +410,10 @@ def setup_script():
     return s
 
 
+def write_expect(out, expected):
+    (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -411,11 +445,16 @@ def main():
         slverr_script(rng).save(out / "script.txt")
     elif name == "reg_commit":
         commit_script(rng).save(out / "script.txt")
-    elif name == "stream_silent":
+    elif name == "stream_records":
         setup_script().save(out / "setup.txt")
+        write_expect(out, {"meas_spacing_ticks": 1000 * 600, "dump_length": 1000,
+                           "transitions": [[0, 1]]})
     elif name.startswith("main_"):
         top.write_main_stimulus(name, opts.seed, out)
-    elif name not in ("reg_w1c", "reg_flag_clear_race", "pps_flag"):
+    elif name in top.RECORD_SCENARIOS:
+        top.write_record_stimulus(name, opts.seed, out)
+    elif name not in ("reg_w1c", "reg_flag_clear_race", "pps_flag", "rec_backpressure",
+                      "rec_pps_time", "rec_reset_flight"):
         print(f"unknown test {name}")
         return 1
     return 0

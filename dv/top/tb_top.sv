@@ -15,6 +15,17 @@ module tb_top;
   // no edge and is cleared only at the first clock.
   initial #(10ps) rst_n = 1'b0;
 
+  // Assertions start after the first clock edge. A flop whose asynchronous
+  // reset starts low in the random start state sees no reset edge, so it
+  // holds its random value until that edge, where a real reset acts on the
+  // level at once.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    $asserton;
+  end
+
   // Ports
   logic                     adc_valid;
   adc_word_t [CHANNELS-1:0] adc_data;
@@ -136,6 +147,7 @@ module tb_top;
   `include "top_tests_regs.svh"
   `include "top_tests_reset.svh"
   `include "top_tests_main.svh"
+  `include "top_tests_records.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -146,6 +158,7 @@ module tb_top;
     obs_fd = $fopen(path("observed.txt"), "w");
     if (obs_fd == 0) fail($sformatf("cannot write %s", path("observed.txt")));
     $display("test %s seed %0d", test_name, seed);
+    u_sink.open_log(path("records.txt"));
 
     u_apb.expected_waits = 1;
     load_registers(path("regs.txt"));
@@ -162,10 +175,18 @@ module tb_top;
       "reset_alone":         test_reset_alone();
       "reset_mid_traffic":   test_reset_mid_traffic();
       "reset_first_access":  test_reset_first_access();
-      "stream_silent":       test_stream_silent();
+      "stream_records":      test_stream_records();
       "main_lock_centre":    test_main_lock();
       "main_lock_sweep":     test_main_lock();
       "main_enable_abort":   test_main_enable_abort();
+      "rec_backpressure":    test_rec_backpressure();
+      "rec_pps_time":        test_rec_pps_time();
+      "rec_reset_flight":    test_rec_reset_flight();
+      "rec_lock_meas":       test_rec_lock_meas();
+      "rec_crosspolar":      test_rec_lock_meas();
+      "seq_enable_states":   test_seq_enable_states();
+      "seq_commit_pll":      test_seq_commit_pll();
+      "seq_holdover":        test_seq_holdover();
       default:               fail($sformatf("unknown test '%s'", test_name));
     endcase
 

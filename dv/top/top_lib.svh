@@ -140,6 +140,10 @@ function automatic logic [63:0] active_field(input string key, input int index);
     "verify_thresh": return 64'(u_dut.u_acq.cfg_i.verify_thresh);
     "excl_bins": return 64'(u_dut.u_acq.cfg_i.excl_bins);
     "excl_sweeps": return 64'(u_dut.u_acq.cfg_i.excl_sweeps);
+    "sideband_steps": return 64'(u_dut.u_acq.cfg_i.sideband_steps);
+    "meas_active": return 64'(u_dut.u_meas.cfg_i.active | 4'b0001);
+    "dump_length": return 64'(u_dut.u_meas.cfg_i.dump_length);
+    "lock_thresh": return 64'(u_dut.u_track.cfg_i.lock_thresh);
     default: begin
       fail($sformatf("no active field %s", key));
       return '0;

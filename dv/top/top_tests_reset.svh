@@ -174,9 +174,10 @@ task automatic test_reset_mid_traffic();
   check(state == 3'd1, $sformatf("sequencer in %s after ENABLE", state_name(state)));
 endtask
 
-// The record stream stays silent in this release, under random and
-// scripted tready, with the sequencer running.
-task automatic test_stream_silent();
+// Records under random and scripted tready with the sequencer searching on
+// noise, then a reset. The sink checks the stream rules and the headers, and
+// check.py checks the transition record and the measurement spacing.
+task automatic test_stream_records();
   logic [2:0] state;
 
   u_sink.set_random_ready(500);
@@ -184,14 +185,16 @@ task automatic test_stream_silent();
   run_script(path("setup.txt"));
   reg_write("CONTROL", 32'h1);
   wait_state(3'd1, 2000, 20, state);
+  check(state == 3'd1, $sformatf("sequencer in %s after ENABLE", state_name(state)));
   repeat (20_000) @(posedge clk);
   u_sink.set_script("1100101110000111");
   repeat (20_000) @(posedge clk);
   u_sink.set_random_ready(50);
+  repeat (1_250_000) @(posedge clk);
   assert_reset();
   repeat (50) @(posedge clk);
   release_reset();
   repeat (10_000) @(posedge clk);
-  check(u_sink.checked_cycles > 40_000 && u_sink.valid_cycles == 0, $sformatf(
-        "stream checked for %0d clocks, %0d valid", u_sink.checked_cycles, u_sink.valid_cycles));
+  check(u_sink.records >= 3, $sformatf("only %0d records on the stream", u_sink.records));
+  check(u_sink.stall_cycles > 0, "the stream never stalled");
 endtask

@@ -62,6 +62,11 @@ def _config(name, offset, fields, klass):
     return _reg(name, offset, "RW", [f + (klass,) for f in fields], shadowed=True)
 
 
+def _direct(name, offset, access, fields):
+    """Output and time registers: act when written, outside the shadow set."""
+    return _reg(name, offset, access, fields)
+
+
 # FIR reset: a pure delay through coefficient 31
 FIR_UNITY = 0x1FFFF
 FIR_CENTRE = 31
@@ -80,6 +85,11 @@ FLAG_BITS = {
     "COMMIT_REFUSED": 10,
     "INTEGRATOR_SAT": 11,
     "PPS": 12,
+    "AGC_GAIN_LIMIT": 13,
+    "PPS_REJECT": 14,
+    "PPS_MISSING": 15,
+    "RECORD_DROP": 16,
+    "HOLDOVER_SAT": 17,
 }
 
 STATES = {
@@ -93,7 +103,16 @@ STATES = {
 }
 STATE_NAMES = {value: name for name, value in STATES.items()}
 
-CHECK_BITS = {"RATIO": 0, "DECIM": 1, "HB": 2, "LOOP_RATE": 3, "BAND": 4, "LIMITS": 5}
+CHECK_BITS = {
+    "RATIO": 0,
+    "DECIM": 1,
+    "HB": 2,
+    "LOOP_RATE": 3,
+    "BAND": 4,
+    "LIMITS": 5,
+    "OUTPUT_RATE": 6,
+    "HOLDOVER": 7,
+}
 
 
 def _build():
@@ -129,8 +148,37 @@ def _build():
         _reg("ACQ_FREQ_HI", 0x034, "RO", [("FREQ_HI", 0, 32)]),
         _reg("ACQ_PEAK", 0x038, "RO", [("PEAK_BIN", 0, 10), ("EVENT", 12, 3), ("FRAC_BIN", 16, 16)]),
         _reg("ACQ_METRIC", 0x03C, "RO", [("PEAK_LOG2", 0, 16), ("SWEEP_COUNT", 16, 16)]),
-        _reg("SHADOW_CHECK", 0x040, "RO", [("FAIL", 0, 6)]),
+        _reg("SHADOW_CHECK", 0x040, "RO", [("FAIL", 0, 8)]),
         _reg("ACQ_OFFSET", 0x044, "RO", [("LINE_OFFSET", 0, 32)]),
+        _reg("CN0_STATUS", 0x048, "RO", [("CN0", 0, 16), ("NO_SIGNAL", 16, 1), ("SAT", 17, 1)]),
+        _reg(
+            "HOLD_STATUS",
+            0x04C,
+            "RO",
+            [
+                ("LOW", 0, 1),
+                ("LOSS", 1, 1),
+                ("RECOVERED", 2, 1),
+                ("TIMEOUT", 3, 1),
+                ("LOADED", 4, 1),
+                ("SEEDED", 5, 1),
+                ("FRESH", 6, 1),
+                ("REACQ_FAILED", 8, 8),
+            ],
+        ),
+        _reg("HOLD_FREQ_LO", 0x050, "RO", [("FREQ_LO", 0, 32)]),
+        _reg("HOLD_FREQ_HI", 0x054, "RO", [("FREQ_HI", 0, 32)]),
+        _reg("HOLD_RATE", 0x058, "RO", [("RATE", 0, 32)]),
+        # time and records
+        _direct("PPS_PERIOD", 0x060, "RW", [("PERIOD", 0, 30, 0x23C34600)]),
+        _direct("PPS_WINDOW", 0x064, "RW", [("WINDOW", 0, 30, 0x0000EA60)]),
+        _direct("PPS_REARM", 0x068, "WO", [("REARM", 0, 1)]),
+        _direct("SECONDS", 0x06C, "WO", [("SECONDS", 0, 32)]),
+        _direct("RECORD_ENABLE", 0x070, "RW", [("MEAS", 0, 1, 1), ("EVENT", 1, 1, 1), ("STATUS", 2, 1, 1)]),
+        _direct("STATUS_REQUEST", 0x074, "WO", [("GO", 0, 1)]),
+        _reg("TIME_SECONDS", 0x078, "RO", [("SECONDS", 0, 32)]),
+        _reg("TIME_TICKS", 0x07C, "RO", [("TICKS", 0, 30), ("FREE_RUNNING", 30, 1)]),
+        _reg("FIFO_LEVEL", 0x080, "RO", [("BEATS", 0, 8)]),
         # front end
         _config("FE_CIC", 0x100, [("CIC_RATIO", 0, 10, 0x04B), ("CIC_SHIFT", 16, 6, 0x12)], RESTART),
         _config("FE_CIC_GAIN", 0x104, [("CIC_GAIN", 0, 18, 0x39EAB)], RESTART),
@@ -201,6 +249,30 @@ def _build():
         _config(
             "ACQ_THRESH", 0x1B8, [("CAND_THRESH", 0, 16, 0), ("VERIFY_THRESH", 16, 16, 0)], RESTART
         ),
+        # C/N0, holdover and measurement
+        _config(
+            "CN0_CFG",
+            0x1C0,
+            [("SUB_LOG2", 0, 4, 8), ("INTERVAL_LOG2", 8, 5, 0x12), ("BW_DB", 16, 16, 0x20E8)],
+            LIVE,
+        ),
+        _config(
+            "HOLD_THRESH", 0x1C4, [("LOSS_THRESH", 0, 16, 0x1E00), ("RECOVERY_THRESH", 16, 16, 0x2100)], LIVE
+        ),
+        _config(
+            "HOLD_QUALIFY",
+            0x1C8,
+            [("QUALIFY_THRESH", 0, 16, 0x2300), ("ALPHA_SHIFT", 16, 4, 2), ("BETA_SHIFT", 20, 4, 5)],
+            LIVE,
+        ),
+        _config(
+            "HOLD_COUNT",
+            0x1CC,
+            [("LOSS_COUNT", 0, 8, 2), ("RECOVERY_COUNT", 8, 8, 2), ("TIMEOUT", 16, 16, 0x0010)],
+            LIVE,
+        ),
+        _config("MEAS_ACTIVE", 0x1D0, [("ACTIVE", 0, 4, 0xF)], RESTART),
+        _config("MEAS_DUMP", 0x1D4, [("DUMP_LENGTH", 0, 20, 0x003E8)], LIVE),
         # sequencer
         _config("SEQ_NOMINAL_LO", 0x1E0, [("NOMINAL_LO", 0, 32, 0)], LIVE),
         _config("SEQ_NOMINAL_HI", 0x1E4, [("NOMINAL_HI", 0, 32, 0)], LIVE),
@@ -209,7 +281,9 @@ def _build():
             "SEQ_TIMEOUT", 0x1EC, [("VERIFY_TIMEOUT", 0, 16, 0x0010), ("FLL_TIMEOUT", 16, 16, 0x0400)], LIVE
         ),
         _config("SEQ_PLL", 0x1F0, [("PLL_TIMEOUT", 0, 16, 0x0400), ("LOCK_DWELL", 16, 16, 0x0400)], LIVE),
-        _config("SEQ_RECOVERY", 0x1F4, [("RECOVERY_BUDGET", 0, 8, 0x04)], LIVE),
+        _config(
+            "SEQ_RECOVERY", 0x1F4, [("RECOVERY_BUDGET", 0, 8, 0x04), ("REACQ_LIMIT", 8, 8, 0x04)], LIVE
+        ),
     ]
     for k in range(63):
         reset = FIR_UNITY if k == FIR_CENTRE else 0
@@ -279,7 +353,8 @@ def shadow_check(values):
     """SHADOW_CHECK bits for a shadow set given as register values by name.
 
     Follows the commit-check table: ratio, decimation, halfband count, loop
-    rate, in-band range against the step and window, and tracking limits.
+    rate, in-band range against the step and window, tracking limits, output
+    rate and the holdover settings.
     """
     fe = unpack("FE_CIC", values["FE_CIC"])
     dec = unpack("DEC_CFG", values["DEC_CFG"])
@@ -306,6 +381,27 @@ def shadow_check(values):
     fmax = wide(values, "FE_FMAX_LO", "FE_FMAX_HI")
     if not fmin < fmax:
         fail |= 1 << CHECK_BITS["LIMITS"]
+
+    decim = r * 2 * (1 << h) * d
+    dump = max(unpack("MEAS_DUMP", values["MEAS_DUMP"])["DUMP_LENGTH"], 1)
+    if not 600_000 <= dump * decim <= 600_000_000:
+        fail |= 1 << CHECK_BITS["OUTPUT_RATE"]
+
+    thresh = unpack("HOLD_THRESH", values["HOLD_THRESH"])
+    qualify = unpack("HOLD_QUALIFY", values["HOLD_QUALIFY"])
+    count = unpack("HOLD_COUNT", values["HOLD_COUNT"])
+    cn0 = unpack("CN0_CFG", values["CN0_CFG"])
+    interval = min(max(cn0["INTERVAL_LOG2"], min(cn0["SUB_LOG2"], 10) + 1), 24)
+    holdover_ok = (
+        to_signed(thresh["LOSS_THRESH"], 16) < to_signed(thresh["RECOVERY_THRESH"], 16)
+        and count["LOSS_COUNT"] != 0
+        and count["RECOVERY_COUNT"] != 0
+        and qualify["ALPHA_SHIFT"] != 0
+        and qualify["BETA_SHIFT"] != 0
+        and decim << interval < 1 << 32
+    )
+    if not holdover_ok:
+        fail |= 1 << CHECK_BITS["HOLDOVER"]
     return fail
 
 

@@ -58,6 +58,10 @@ def active_settings(values):
         "verify_thresh": thresh["VERIFY_THRESH"],
         "excl_bins": step["EXCL_BINS"],
         "excl_sweeps": step["EXCL_SWEEPS"],
+        "sideband_steps": settle["SIDEBAND_STEPS"],
+        "meas_active": (values["MEAS_ACTIVE"] & 0xF) | 1,
+        "dump_length": values["MEAS_DUMP"] & 0xFFFFF,
+        "lock_thresh": values["TRK_LOCK"] & 0xFFFF,
     }
 
 
@@ -220,7 +224,7 @@ def main_settings(scenario):
     values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=q15(0.6))
 
     # AGC starts at the gain that puts this carrier on the target
-    amplitude = carrier_amplitude(scenario["cn0"]) * (1 << 22)
+    amplitude = scenario_amplitude(scenario) * (1 << 22)
     power = np.log2(amplitude * amplitude)
     values["AGC_TARGET"] = regs.pack("AGC_TARGET", TARGET=q88(AGC_TARGET), LOOP_SHIFT=2)
     values["AGC_GAIN_CFG"] = regs.pack(
@@ -318,6 +322,154 @@ def write_main_stimulus(name, seed, out):
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
         keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
                 "nco_reads", "update_clocks", "lock_settle_updates")
+        for key in keys:
+            handle.write(f"{key} {int(expected[key])}\n")
+    (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
+
+
+# Record and sequencer scenarios
+
+SECONDS_CLOCKS = 600_000_000
+# The cosine table peaks at 2^18 - 6, the CIC gain word is rounded, and the
+# pass-through FIR tap is 1 - 2^-17. Each is below 0.0002 dB.
+CHAIN_GAIN = ((2**18 - 6) / 2**18) * (0x39EAB * RATIO**5 * 2**18 / 2**67) * (0x1FFFF / 2**17)
+
+RECORD_SCENARIOS = {
+    # channel 1 35 dB down, channel 2 inactive, channel 3 3 dB up
+    "rec_lock_meas": {
+        "grid_steps": 43, "cn0": 95.0, "amplitude": 0.4, "search_rate_hz_s": 0.0,
+        "channels": [(-35.0, 40.0), (-6.0, -120.0), (3.0, 175.0)], "active": 0xB,
+        "meas_records": 5,
+    },
+    # crosspolar 10 dB above copolar
+    "rec_crosspolar": {
+        "grid_steps": 43, "cn0": 95.0, "amplitude": 0.09, "search_rate_hz_s": 0.0,
+        "channels": [(10.0, 150.0), (-35.0, -75.0), (-20.0, 90.0)], "active": 0xF,
+        "meas_records": 5,
+    },
+    "seq_enable_states": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "seq_commit_pll": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "seq_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+}
+
+# Transitions the model expects, as (from, to) state codes
+_S = regs.STATES
+_LOCK_PATH = [(_S["IDLE"], _S["SEARCH"]), (_S["SEARCH"], _S["VERIFY"]),
+              (_S["VERIFY"], _S["FLL"]), (_S["FLL"], _S["PLL"])]
+TRANSITIONS = {
+    "rec_lock_meas": _LOCK_PATH,
+    "rec_crosspolar": _LOCK_PATH,
+    # ENABLE cleared in SEARCH, VERIFY, FLL and PLL in turn
+    "seq_enable_states": (
+        [(0, 1), (1, 0)] + [(0, 1), (1, 2), (2, 0)] + [(0, 1), (1, 2), (2, 3), (3, 0)]
+        + _LOCK_PATH + [(4, 0)]
+    ),
+    # restart commit in PLL, then a new search that locks again
+    "seq_commit_pll": _LOCK_PATH + [(4, 1)] + _LOCK_PATH[1:],
+    # The fade starts just after a C/N0 interval ends. The lock detector
+    # drops within a few updates, long before the first faded interval ends,
+    # so PLL returns to FLL first and the loss then moves it to HOLDOVER.
+    "seq_holdover": _LOCK_PATH + [(4, 3), (3, 5), (5, 3), (3, 4)],
+    "main_lock_centre": _LOCK_PATH,
+    "main_lock_sweep": _LOCK_PATH,
+}
+
+# C/N0 and holdover settings for a fade within the time of a top-level run
+HOLD_SUB_LOG2 = 4
+HOLD_INTERVAL_LOG2 = 10
+
+
+def scenario_amplitude(scenario):
+    if "amplitude" in scenario:
+        return scenario["amplitude"]
+    return carrier_amplitude(scenario["cn0"])
+
+
+def scenario_sigma(scenario):
+    if "amplitude" in scenario:
+        return signals.cn0_sigma(scenario["cn0"], scenario["amplitude"])
+    return NOISE_SIGMA
+
+
+def record_settings(name, scenario):
+    values = main_settings(scenario)
+    if "active" in scenario:
+        values["MEAS_ACTIVE"] = regs.pack("MEAS_ACTIVE", ACTIVE=scenario["active"])
+    if name == "seq_holdover":
+        bw = 10.0 * np.log10(LOOP_RATE / 2 ** (HOLD_SUB_LOG2 + 1))
+        values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=HOLD_SUB_LOG2,
+                                      INTERVAL_LOG2=HOLD_INTERVAL_LOG2, BW_DB=q88(bw))
+        values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=64)
+    return values
+
+
+def expected_power_db(scenario):
+    """Channel-0 power against a full-scale complex loop sample.
+
+    A real tone of amplitude a (of ADC full scale) reaches the loop at
+    a 2^13 codes x 2^4 (mixer) x 2^6 (front end) / 2 (one sideband), and full
+    scale is 2^23.
+    """
+    return 20.0 * np.log10(scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN / 2**23)
+
+
+def record_adc_file(path, scenario, seed, carrier=True):
+    """Channel 0 carrier and noise, channels 1 to 3 the carrier alone at set gains and phases."""
+    rng = signals.rng(seed)
+    n = FILE_SAMPLES if carrier else 1 << 16
+    a0 = scenario_amplitude(scenario) if carrier else 0.0
+    phase = rng.uniform(0, 2 * np.pi)
+    sigma = scenario_sigma(scenario)
+    channels = [signals.tone(n, carrier_hz(scenario), a0, phase=phase)
+                + signals.gaussian_noise(n, sigma, rng)]
+    for gain_db, phase_deg in scenario.get("channels", [(-6.0, 0.0)] * 3):
+        channels.append(signals.tone(n, carrier_hz(scenario), a0 * 10 ** (gain_db / 20.0),
+                                     phase=phase + np.radians(phase_deg)))
+    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    np.savetxt(path, words, fmt="%04x")
+
+
+def write_record_stimulus(name, seed, out):
+    """Register script, ADC files and expectations of one record or sequencer test."""
+    scenario = RECORD_SCENARIOS[name]
+    out = Path(out)
+    values = record_settings(name, scenario)
+    lines = [f"W {regs.addr(r):03x} {v & FULL:08x} f" for r, v in values.items()]
+    lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
+    lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
+    (out / "setup.txt").write_text("\n".join(lines) + "\n", encoding="ascii")
+    record_adc_file(out / "adc.txt", scenario, seed)
+    if name == "seq_holdover":
+        record_adc_file(out / "fade.txt", scenario, seed + 1, carrier=False)
+
+    expected = expectations(scenario)
+    decim = RATIO * 2 * (1 << HB_COUNT) * FIR_DECIM
+    dump = regs.unpack("MEAS_DUMP", values.get("MEAS_DUMP", regs.BY_NAME["MEAS_DUMP"].reset))
+    dump = max(dump["DUMP_LENGTH"], 1)
+    lock_word = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.8), UNLOCK_THRESH=q15(0.6))
+    expected.update({
+        "transitions": TRANSITIONS[name],
+        "dump_length": dump,
+        "meas_spacing_ticks": dump * decim,
+        "meas_clocks": scenario.get("meas_records", 1) * dump * decim + dump * decim // 2,
+        "meas_records": scenario.get("meas_records", 0),
+        "power_db": expected_power_db(scenario),
+        "power_tolerance_db": 0.02,
+        "rel_tolerance_db": 0.05,
+        "rel_tolerance_deg": 0.3,
+        "active": scenario.get("active", 0xF),
+        "channels": scenario.get("channels", []),
+        "interval_clocks": decim << HOLD_INTERVAL_LOG2,
+        "lock_word_new": lock_word,
+        "lock_thresh_new": lock_word & 0xFFFF,
+        "hold_freq_tolerance_hz": 20.0,
+        "hold_rate_tolerance_hz_s": 500.0,
+        "lock_clocks": 9_000_000,
+    })
+    with open(out / "expect.txt", "w", encoding="ascii") as handle:
+        keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
+                "nco_reads", "update_clocks", "lock_settle_updates", "meas_clocks",
+                "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq")
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
