@@ -253,7 +253,7 @@ def _build():
         _config(
             "CN0_CFG",
             0x1C0,
-            [("SUB_LOG2", 0, 4, 8), ("INTERVAL_LOG2", 8, 5, 0x12), ("BW_DB", 16, 16, 0x20E8)],
+            [("SUB_LOG2", 0, 4, 8), ("INTERVAL_LOG2", 8, 5, 0x0F), ("BW_DB", 16, 16, 0x20E8)],
             LIVE,
         ),
         _config(
