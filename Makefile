@@ -7,7 +7,7 @@ BENCHES := frontend decim track acq holdover holdover_ind meas output top
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long elab synth mutants coverage clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-long elab synth mutants coverage formal clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -28,6 +28,14 @@ $(addprefix test-,$(BENCHES)): test-%:
 test-long:
 	$(PYTHON) dv/run.py track_long --timeout 5400
 	$(PYTHON) dv/run.py acq_long --timeout 3600
+
+FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover
+
+formal:
+	@for proof in $(FORMAL_PROOFS); do \
+	  sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal_$$proof.log 2>&1; \
+	  grep -q "DONE (PASS, rc=0)" build/formal_$$proof.log && echo "PASS $$proof" || { echo "FAIL $$proof"; failed=1; }; \
+	done; test -z "$$failed"
 
 coverage:
 	$(PYTHON) dv/coverage.py $(BENCHES)
