@@ -365,7 +365,7 @@ searches before SEARCH).
 =========  =============  ==========  ==========  ======  =====================================================
 State      Code           NCO owner   Tracking    AGC     Waits for
 =========  =============  ==========  ==========  ======  =====================================================
-HOLDOVER   5              holdover    TRK_HOLD    frozen  recovery or timeout, at most (timeout + 1) intervals
+HOLDOVER   5              holdover    TRK_HOLD    frozen  recovery or timeout, at most (Th + 2) Ni + 1 samples
 REACQUIRE  6              acquisition TRK_OFF     frozen  a candidate, at most REACQ_LIMIT narrow sweeps
 =========  =============  ==========  ==========  ======  =====================================================
 

@@ -61,7 +61,8 @@ Benches
        ``make test``.
    * - ``holdover``
      - ``mbt_holdover``, ``mbt_cn0_est``
-     - Written with the unit by its designer, so it is not independent.
+     - Written together with the unit from the same document, so it is not
+       an independent check.
    * - ``holdover_ind``
      - ``mbt_holdover``, ``mbt_cn0_est``
      - C/N0 against the model from 30 to 65 dB-Hz and with a frequency
