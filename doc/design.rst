@@ -12,9 +12,11 @@ time-shared across the lanes.
 The chain delivers one loop-rate sample set, four complex samples of the same
 instant, to the AGC. The AGC applies one gain to all eight lanes of a set and
 changes it only between sets, so it never changes a ratio between channels.
-The normalized sets feed the carrier tracking loop and the acquisition FFT. The
-sequencer decides which unit owns the NCO at any time, and the steering mux
-passes exactly that unit's writes.
+The normalized sets feed the carrier tracking loop, the acquisition FFT, the
+C/N0 estimator and the measurement integrators. The sequencer decides which
+unit owns the NCO at any time (host, acquisition, tracking or holdover), and
+the steering mux passes exactly that unit's writes. Measurements, sequencer
+events and status leave as timestamped records on the AXI4-Stream port.
 
 Units
 -----
@@ -47,8 +49,22 @@ Units
        ``mbt_freq_interp``, ``mbt_acq``
      - loop rate in, bursts at 600 MHz
      - :doc:`acquisition`
+   * - C/N0 and holdover
+     - ``mbt_cn0_est``, ``mbt_holdover``
+     - loop rate and C/N0 interval
+     - :doc:`holdover`
+   * - Measurement
+     - ``mbt_integrate_dump``, ``mbt_log_db``, ``mbt_meas``
+     - output rate
+     - :doc:`measurement`
+   * - Output
+     - ``mbt_timestamp``, ``mbt_record_builder``, ``mbt_record_fifo``,
+       ``mbt_axis_tx``, ``mbt_output``
+     - records and PPS
+     - :doc:`records`
    * - Control
-     - ``mbt_apb_regs``, ``mbt_sequencer``, ``mbt_nco_steer``
+     - ``mbt_apb_regs``, ``mbt_reg_config``, ``mbt_commit_check``,
+       ``mbt_status_capture``, ``mbt_sequencer``, ``mbt_nco_steer``
      - APB and loop rate
      - :doc:`interface`, :doc:`control`
    * - Shared
