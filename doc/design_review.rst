@@ -42,27 +42,31 @@ First review
      - Alpha-beta tracker referred to the interval midpoint, corrected only
        by intervals wholly in lock with good C/N0, on an ADC-sample time base,
        with the rate conversion done by the shared divider.
-     - Not built yet. The holdover bench is part of the holdover work.
+     - ``make test-holdover_ind``: ``ramp_fade`` (5 kHz/s ramp, 5 s fade),
+       ``drift_recover``, ``drift_timeout``.
    * - The NCO clamp equals the search window, so a LEO pass with +850 kHz
        Doppler and a +/-20 kHz window is lost within seconds.
      - high
      - Separate host tracking limits clamp the NCO in every state. The search
        window only bounds the sweep.
-     - ``make test-frontend``: clamp at each limit.
+     - ``make test-frontend``: ``clamp_limits``. ``make test-track``:
+       ``track_limits`` (the loop's own clamp on both sides of zero).
    * - The clamp inside the one-clock frequency recurrence needs about 3.5 ns
        against 1.667 ns, and a recurrence cannot be pipelined.
      - medium
      - A pipelined late comparator against each limit minus a guard, which
        then zeroes the rate and loads a value inside the limit through the
        skewed write path.
-     - ``make test-frontend`` (clamp tests). Timing: ``make synth``.
+     - ``make test-frontend``: ``clamp_limits``, ``clamp_release``. Timing:
+       ``make synth`` (the NCO paths still miss, see the README).
    * - HOLDOVER and FLL can alternate forever under scintillation, each visit
        inside its own counter.
      - medium
      - A recovery budget counts HOLDOVER entries and is cleared only after
        PLL lock has held for a dwell. When it runs out the sequencer leaves
        for REACQUIRE.
-     - Not built yet. The bound is stated in the control specification.
+     - ``make formal``: ``sequencer_holdover`` proves the bound from HOLDOVER
+       entry at small settings. ``make test-holdover_ind``: ``scintillation``.
    * - SEARCH and VERIFY can loop on a strong spurious line that wins every
        sweep and seldom verifies.
      - medium
@@ -74,7 +78,8 @@ First review
      - medium
      - Flywheel at the last measured period with a free-running flag, and an
        acceptance window around the expected edge.
-     - Not built yet. Timestamps are part of the record work.
+     - ``make test-output``: ``pps_missing``, ``pps_glitch``, ``rearm``.
+       ``make test-top``: ``rec_pps_time``.
    * - The 100-seed acquisition statistic at the top level would take
        5e8 to 2e9 clocks.
      - high
@@ -105,27 +110,61 @@ Second review
      - PLL-to-FLL returns count against the same recovery budget, which is
        cleared only after the lock dwell. FLL leaves for the search when it
        runs out.
-     - Sequencer assertion. Directed test not written yet.
+     - ``make formal``: ``sequencer_holdover``, with the assertions
+       ``holdover_cycle_bounded_a`` and ``fll_pll_cycle_bounded_a``. No
+       directed test of a repeated lock loss yet.
    * - Holdover keeps the estimates of an earlier carrier after a new
        acquisition.
      - medium
      - A successful verification loads both estimates from the NCO, and the
        first qualifying interval loads the measured values.
-     - Not built yet. Rule in the holdover specification.
+     - ``make test-holdover_ind``: ``verify_seed``. ``make test-holdover``:
+       ``verify_seed``.
    * - A PPS edge one clock late is counted twice or makes time repeat.
      - medium
      - A PPS is declared missing only when its window closes, and the count
        is then preset to the clocks elapsed since the expected edge.
-     - Not built yet. Rule in the timestamp specification.
+     - ``make test-output``: ``pps_late`` (with a window of 50 clocks and of
+       0).
    * - The AGC headroom is used up by noise at low C/N0, so channel 0 clips
        and ratios between channels change.
      - medium
      - The AGC target and maximum gain leave about 45 dB above the levelled
        carrier.
-     - ``make test-track`` (AGC level). Top-level check not written yet.
+     - The levels are stated in the tracking specification. ``make
+       test-meas``: ``crosspolar``. No test plays noise at 35 dB-Hz through
+       the AGC at 1 MSPS yet.
    * - A steady telemetry sideband passes verification while the carrier is
        outside the band.
      - medium
      - Line discrimination checks the steps within a host-set distance of a
        verified line and hands over the strongest.
-     - See the known issues if not built.
+     - ``make test-acq``: ``sideband``.
+
+Changes after the review
+------------------------
+
+Two departures from the plan were made during the design. They are listed
+here with the case that led to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Case
+     - Severity
+     - Change
+     - Covered by
+   * - A 45 degree twiddle after a pass scaled by 2 bits can push the FFT past
+       full scale, because the butterfly grows by 4 and the twiddle adds a
+       factor of up to the square root of 2.
+     - medium
+     - Block floating point scales each pass by 0 to 3 bits, not 0 to 2.
+     - ``make test-acq``: ``fft_numpy`` with a full-scale input.
+   * - An 18-bit sine with an odd amplitude puts a coherent half-LSB error on
+       cos 60 degrees, so a tone at fs/12 has a spur at -108.7 dBc.
+     - medium
+     - The table holds 18-bit magnitudes (a 19-bit signed sine) and the mixer
+       rounds one more bit. Some frequency and phase-word pairs still miss the
+       target (see the README).
+     - ``make test-frontend``: ``spur_fs12``, ``spur_worst``.
