@@ -33,7 +33,12 @@ def read_records(path, resets):
     records = []
     beats = []
     for line in path.read_text().splitlines():
-        cycle, last, data = line.split()
+        words = line.split()
+        if words[0] == "R":
+            continue
+        if words[0] == "B":
+            words = words[1:]
+        cycle, last, data = words
         if beats and any(beats[-1][0] < c <= int(cycle) for c in cuts):
             beats = []
         beats.append((int(cycle), int(data, 16)))
