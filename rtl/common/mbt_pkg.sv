@@ -106,10 +106,10 @@ package mbt_pkg;
 
   // Four channels of one loop-rate instant, delivered together
   typedef struct packed {
-    logic                       valid;
-    logic [SET_INDEX_W-1:0]     index;
-    sat_flags_t                 flags;
-    cplx_t [CHANNELS-1:0]       ch;
+    logic                   valid;
+    logic [SET_INDEX_W-1:0] index;
+    sat_flags_t             flags;
+    cplx_t [CHANNELS-1:0]   ch;
   } loop_set_t;
 
   // ---------------------------------------------------------------------------
@@ -157,19 +157,19 @@ package mbt_pkg;
 
   // One coherent sum of channel 0, for the AGC and C/N0 detectors
   typedef struct packed {
-    logic                  valid;
-    logic [SUM_LOG2_W-1:0] sum_log2;
+    logic                    valid;
+    logic [SUM_LOG2_W-1:0]   sum_log2;
     logic signed [SUM_W-1:0] re;
     logic signed [SUM_W-1:0] im;
   } coh_sum_t;
 
   typedef struct packed {
-    logic        fll_converged;
-    logic        handover_done;
-    logic        pll_locked;
-    logic        integrator_sat;  // pulse: a loop integrator saturated
-    logic signed [15:0] lock_metric;  // running average of normalized I, Q1.15
-    logic signed [15:0] phase_error;  // last phase discriminator, Q1.15 of pi
+    logic               fll_converged;
+    logic               handover_done;
+    logic               pll_locked;
+    logic               integrator_sat;  // pulse: a loop integrator saturated
+    logic signed [15:0] lock_metric;     // running average of normalized I, Q1.15
+    logic signed [15:0] phase_error;     // last phase discriminator, Q1.15 of pi
   } track_status_t;
 
   typedef struct packed {
@@ -188,8 +188,8 @@ package mbt_pkg;
     logic [15:0]           unlock_thresh;
     logic [3:0]            lock_avg_shift;
     logic [3:0]            fll_avg_shift;
-    logic [19:0]           loop_decim;  // ADC samples per loop sample
-    freq_t                 limit_lo;    // tracking limits, as for the NCO clamp
+    logic [19:0]           loop_decim;        // ADC samples per loop sample
+    freq_t                 limit_lo;          // tracking limits, as for the NCO clamp
     freq_t                 limit_hi;
   } track_cfg_t;
 
@@ -197,9 +197,9 @@ package mbt_pkg;
   // AGC
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    log2_t      target;      // carrier power per sample after the AGC, log2 Q8.8
-    logic [3:0] loop_shift;  // loop gain is 2^-loop_shift
-    logic signed [LOG2_W-1:0] gain_init;  // log2 amplitude gain, signed Q8.8
+    log2_t                    target;      // carrier power per sample after the AGC, log2 Q8.8
+    logic [3:0]               loop_shift;  // loop gain is 2^-loop_shift
+    logic signed [LOG2_W-1:0] gain_init;   // log2 amplitude gain, signed Q8.8
     logic signed [LOG2_W-1:0] gain_max;
   } agc_cfg_t;
 
@@ -240,10 +240,10 @@ package mbt_pkg;
     cn0_db_t     qualify_thresh;
     logic [7:0]  loss_count;
     logic [7:0]  recovery_count;
-    logic [15:0] timeout;      // C/N0 results in HOLDOVER before REACQUIRE
+    logic [15:0] timeout;          // C/N0 results in HOLDOVER before REACQUIRE
     logic [3:0]  alpha_shift;
     logic [3:0]  beta_shift;
-    logic [19:0] loop_decim;   // ADC samples per loop sample
+    logic [19:0] loop_decim;       // ADC samples per loop sample
   } holdover_cfg_t;
 
   typedef struct packed {
@@ -270,14 +270,14 @@ package mbt_pkg;
   localparam int unsigned OFFSET_W = 20;
 
   typedef enum logic [2:0] {
-    ACQ_EV_NONE      = 3'd0,
-    ACQ_EV_CANDIDATE = 3'd1,
-    ACQ_EV_VERIFIED  = 3'd2,
-    ACQ_EV_REJECTED  = 3'd3,
-    ACQ_EV_SWEEP_END = 3'd4,
+    ACQ_EV_NONE           = 3'd0,
+    ACQ_EV_CANDIDATE      = 3'd1,
+    ACQ_EV_VERIFIED       = 3'd2,
+    ACQ_EV_REJECTED       = 3'd3,
+    ACQ_EV_SWEEP_END      = 3'd4,
     ACQ_EV_SIDE_CANDIDATE = 3'd5,  // candidate in a sideband step
-    ACQ_EV_LINE_HELD = 3'd6,       // line verified and held during the sideband search
-    ACQ_EV_SIDE_REJECTED = 3'd7
+    ACQ_EV_LINE_HELD      = 3'd6,  // line verified and held during the sideband search
+    ACQ_EV_SIDE_REJECTED  = 3'd7
   } acq_event_e;
 
   typedef struct packed {
@@ -287,35 +287,35 @@ package mbt_pkg;
   } acq_ctrl_t;
 
   typedef struct packed {
-    acq_event_e         event_kind;  // pulse when not ACQ_EV_NONE
-    logic               verifying;
-    logic               busy;
-    freq_t              freq;          // absolute NCO frequency of the line
-    logic signed [15:0] frac_bin;      // interpolated offset from the peak bin, 1/64 bin
-    logic [BIN_W-1:0]   peak_bin;
-    log2_t              peak_log2;     // window power over noise density, log2 Q8.8
+    acq_event_e                 event_kind;   // pulse when not ACQ_EV_NONE
+    logic                       verifying;
+    logic                       busy;
+    freq_t                      freq;         // absolute NCO frequency of the line
+    logic signed [15:0]         frac_bin;     // interpolated offset from the peak bin, 1/64 bin
+    logic [BIN_W-1:0]           peak_bin;
+    log2_t                      peak_log2;    // window power over noise density, log2 Q8.8
     logic signed [OFFSET_W-1:0] line_offset;  // line offset from the frame, bins
-    logic [15:0]        sweep_count;
+    logic [15:0]                sweep_count;
   } acq_status_t;
 
   typedef struct packed {
-    logic [BIN_W-1:0]      step_bins;     // sweep step in bins
-    logic [31:0]           bin_freq;      // one bin in NCO frequency LSBs
-    logic [7:0]            span_steps;    // steps each side of centre
-    rate_t                 search_rate;
-    logic [7:0]            n_spectra_m1;  // spectra averaged, minus one
-    logic [7:0]            n_verify_m1;
-    logic [1:0]            window_half;   // peak window is 2M+1 bins
-    logic [BIN_W-1:0]      inband_lo;     // in-band bins, natural order, 512 is DC
-    logic [BIN_W-1:0]      inband_hi;
-    logic [15:0]           settle;        // loop samples dropped after a retune
-    log2_t                 cand_thresh;
-    log2_t                 verify_thresh;
-    logic [7:0]            verify_window; // bins from centre
-    logic [7:0]            excl_bins;     // exclusion half-width in bins
-    logic [7:0]            excl_sweeps;
-    logic [7:0]            narrow_steps;  // steps each side in REACQUIRE
-    logic [7:0]            sideband_steps; // steps searched each side of a verified line, 0 off
+    logic [BIN_W-1:0] step_bins;       // sweep step in bins
+    logic [31:0]      bin_freq;        // one bin in NCO frequency LSBs
+    logic [7:0]       span_steps;      // steps each side of centre
+    rate_t            search_rate;
+    logic [7:0]       n_spectra_m1;    // spectra averaged, minus one
+    logic [7:0]       n_verify_m1;
+    logic [1:0]       window_half;     // peak window is 2M+1 bins
+    logic [BIN_W-1:0] inband_lo;       // in-band bins, natural order, 512 is DC
+    logic [BIN_W-1:0] inband_hi;
+    logic [15:0]      settle;          // loop samples dropped after a retune
+    log2_t            cand_thresh;
+    log2_t            verify_thresh;
+    logic [7:0]       verify_window;   // bins from centre
+    logic [7:0]       excl_bins;       // exclusion half-width in bins
+    logic [7:0]       excl_sweeps;
+    logic [7:0]       narrow_steps;    // steps each side in REACQUIRE
+    logic [7:0]       sideband_steps;  // steps searched each side of a verified line, 0 off
   } acq_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -324,29 +324,29 @@ package mbt_pkg;
   typedef struct packed {
     logic [CIC_RATIO_W-1:0] cic_ratio;
     logic [CIC_SHIFT_W-1:0] cic_shift;
-    logic [GAIN_W-1:0]      cic_gain;   // unsigned 1.17
+    logic [GAIN_W-1:0]      cic_gain;    // unsigned 1.17
     phase_word_t            phase_word;
     freq_t                  limit_lo;
     freq_t                  limit_hi;
   } frontend_cfg_t;
 
   typedef struct packed {
-    logic [HB_COUNT_W-1:0]          hb_count;
-    logic [FIR_DECIM_W-1:0]         fir_decim;
+    logic [HB_COUNT_W-1:0]           hb_count;
+    logic [FIR_DECIM_W-1:0]          fir_decim;
     logic [FIR_TAPS-1:0][COEF_W-1:0] fir_coef;
   } decim_cfg_t;
 
   localparam int unsigned RECOVERY_COUNT_W = 9;
 
   typedef struct packed {
-    freq_t       nominal;       // host NCO frequency and search centre
+    freq_t       nominal;          // host NCO frequency and search centre
     rate_t       nominal_rate;
-    logic [15:0] verify_timeout;  // loop samples x 1024
-    logic [15:0] fll_timeout;     // tracking updates
+    logic [15:0] verify_timeout;   // loop samples x 1024
+    logic [15:0] fll_timeout;      // tracking updates
     logic [15:0] pll_timeout;
-    logic [15:0] lock_dwell;      // tracking updates in PLL lock that clear the budget
-    logic [7:0]  recovery_budget; // HOLDOVER entries and PLL-to-FLL returns before REACQUIRE
-    logic [7:0]  reacq_limit;     // failed narrow searches before SEARCH
+    logic [15:0] lock_dwell;       // tracking updates in PLL lock that clear the budget
+    logic [7:0]  recovery_budget;  // HOLDOVER entries and PLL-to-FLL returns before REACQUIRE
+    logic [7:0]  reacq_limit;      // failed narrow searches before SEARCH
   } seq_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -361,9 +361,9 @@ package mbt_pkg;
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
-  localparam int unsigned DB_W = 16;     // dB values are signed Q8.8
+  localparam int unsigned DB_W = 16;  // dB values are signed Q8.8
   localparam int unsigned ANGLE_W = 16;  // angles are signed, pi = 2^15
-  localparam int unsigned DUMP_W = 20;   // loop samples per output interval
+  localparam int unsigned DUMP_W = 20;  // loop samples per output interval
   localparam int unsigned MEAS_SUM_W = 44;  // channel sum per component, never overflows
   localparam int unsigned MEAS_GAIN_SUM_W = 85;  // gain sum in units of 2^-41
 
@@ -371,21 +371,21 @@ package mbt_pkg;
   typedef logic signed [ANGLE_W-1:0] angle_t;
 
   typedef struct packed {
-    logic [CHANNELS-1:0]      active;
-    logic [DUMP_W-1:0]        dump_length;  // loop samples per record
+    logic [CHANNELS-1:0] active;
+    logic [DUMP_W-1:0]   dump_length;  // loop samples per record
   } meas_cfg_t;
 
   // One measurement interval. Channel 0 power is in dB relative to a full-scale
   // complex sample; channels 1 to 3 are relative to channel 0.
   typedef struct packed {
-    logic                     valid;       // pulse, one per interval
-    logic [CHANNELS-1:0]      active;
-    logic [SET_INDEX_W-1:0]   last_index;  // set index of the last loop sample
-    db_t                      power_db;
-    db_t [CHANNELS-1:1]       rel_db;
-    angle_t [CHANNELS-1:1]    rel_phase;
-    sat_flags_t               flags;       // every saturation in the interval
-    logic                     sat;         // a gain term or a result was limited
+    logic                   valid;       // pulse, one per interval
+    logic [CHANNELS-1:0]    active;
+    logic [SET_INDEX_W-1:0] last_index;  // set index of the last loop sample
+    db_t                    power_db;
+    db_t [CHANNELS-1:1]     rel_db;
+    angle_t [CHANNELS-1:1]  rel_phase;
+    sat_flags_t             flags;       // every saturation in the interval
+    logic                   sat;         // a gain term or a result was limited
   } meas_result_t;
 
   // ---------------------------------------------------------------------------
@@ -396,8 +396,8 @@ package mbt_pkg;
 
   typedef struct packed {
     logic [SECONDS_W-1:0] seconds;
-    logic [TICKS_W-1:0]   ticks;        // clocks since the last second
-    logic                 free_running; // no PPS accepted since the flywheel took over
+    logic [TICKS_W-1:0]   ticks;         // clocks since the last second
+    logic                 free_running;  // no PPS accepted since the flywheel took over
   } timestamp_t;
 
 endpackage

@@ -2,8 +2,8 @@
 // MBT_RAM_MACROS is defined, smaller ones stay in flops. Read data appear one
 // clock after a read access and are undefined after a write.
 module mbt_ram_sp #(
-    parameter int unsigned DEPTH = 1024,
-    parameter int unsigned WIDTH = 36,
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 36,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
