@@ -7,7 +7,7 @@ BENCHES := frontend decim track acq holdover holdover_ind meas output top
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long elab synth mutants coverage formal clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants coverage formal clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -19,7 +19,11 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -F $(FILELIST) --error-limit=50
 
-test: $(addprefix test-,$(BENCHES))
+test: $(addprefix test-,$(BENCHES)) test-header
+
+# Software register header against the register map that the top bench checks
+test-header:
+	$(PYTHON) dv/header/check_header.py
 
 $(addprefix test-,$(BENCHES)): test-%:
 	$(PYTHON) dv/run.py $*
