@@ -279,6 +279,8 @@ def outcome(out, expect):
                   f"rate {first[7]} (NCO {first[9]})")
     if test == "track_limits":
         problems += limit_checks(expect, writes, status)
+    if "doppler" in expect:
+        problems += doppler_checks(expect, stats, writes, status)
     if test.startswith("agc"):
         agc_rows = read_rows(out / "agc.txt", 21)
         powers = []
@@ -333,6 +335,79 @@ def limit_checks(expect, writes, status):
             if moving:
                 problems.append(f"{name}: {len(moving)} writes at the limit with a nonzero rate, "
                                 f"first at sample {moving[0][1]} rate {moving[0][7]}")
+    return problems
+
+
+# phase_error is Q1.15 of pi, so a quarter turn is 2^14
+QUARTER_TURN_Q15 = 1 << 14
+
+
+def doppler_checks(expect, stats, writes, status):
+    plan = expect["doppler"]
+    test = expect["test"]
+    problems = []
+    hold_from = plan["hold_from"]
+
+    # lock, and no unlock once locked
+    locked_rows = [row for row in status if row[4] and row[1] >= plan["pll_start"]]
+    first_lock = locked_rows[0][1] if locked_rows else None
+    drops = []
+    if first_lock is not None:
+        drops = [row for row in status if row[1] > first_lock and not row[4]]
+    print(f"{test}: PLL from sample {plan['pll_start']}, pll_locked first at "
+          f"{first_lock}, {len(drops)} status rows unlocked after that")
+    if first_lock is None:
+        problems.append("pll_locked never set in PLL mode")
+    elif not plan["step"] and first_lock > hold_from:
+        problems.append(f"pll_locked first set at sample {first_lock}, after {hold_from}")
+    if drops:
+        problems.append(f"pll_locked cleared at sample {drops[0][1]} after locking")
+
+    # rate step inside the handover
+    if plan["step"]:
+        handover_rows = [row for row in status if row[3] and row[1] >= plan["pll_start"]]
+        done = handover_rows[0][1] if handover_rows else None
+        print(f"{test}: rate step at sample {hold_from}, handover_done at {done}")
+        if done is None or not plan["pll_start"] < hold_from < done:
+            problems.append(f"the rate step at sample {hold_from} is not inside the handover "
+                            f"(PLL from {plan['pll_start']}, handover_done at {done})")
+
+    # cycle slips, from the carrier and NCO phases of the testbench
+    if stats["count"] <= 0:
+        problems.append("no phase error measured after the hold start")
+    peak = stats["peak"]
+    print(f"{test}: peak |phase error| {peak:.4f} rad from sample {hold_from} "
+          f"(limit {plan['slip_limit_rad']:.4f} rad), RMS {math.sqrt(stats['mean_square']):.4f} rad")
+    if not peak < plan["slip_limit_rad"]:
+        problems.append(f"peak phase error {peak:.4f} rad after sample {hold_from}, "
+                        f"limit {plan['slip_limit_rad']:.4f} rad")
+
+    # the discriminator's own phase error from the first lock on
+    watch_from = min(hold_from, first_lock) if first_lock is not None else hold_from
+    late = [row for row in status if row[1] >= watch_from]
+    worst = max((abs(row[7]) for row in late), default=None)
+    print(f"{test}: largest |status phase_error| after sample {watch_from}: {worst} "
+          f"(limit {QUARTER_TURN_Q15})")
+    if worst is None:
+        problems.append(f"no status after sample {watch_from}")
+    elif worst >= QUARTER_TURN_Q15:
+        problems.append(f"status phase_error reached {worst} after sample {watch_from}")
+
+    # written rate against the carrier's
+    tail = [row[7] for row in writes[-plan["rate_writes"]:]]
+    if len(tail) < plan["rate_writes"]:
+        problems.append(f"only {len(tail)} writes for the rate check")
+    else:
+        mean_rate = sum(tail) / len(tail)
+        want = plan["rate_word"]
+        allowed = plan["rate_tolerance"] * abs(want)
+        print(f"{test}: mean written rate over the last {len(tail)} writes {mean_rate:.1f} "
+              f"(carrier {want}, {plan['rate_hz_s']:.0f} Hz/s, allowed +/- {allowed:.0f})")
+        if abs(mean_rate - want) > allowed:
+            problems.append(f"mean written rate {mean_rate:.1f} differs from the carrier's {want} "
+                            f"by more than {allowed:.0f}")
+        if int(stats["carrier_rate"]) != want:
+            problems.append(f"carrier rate {int(stats['carrier_rate'])} at the end, stimulus {want}")
     return problems
 
 

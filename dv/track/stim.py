@@ -113,6 +113,72 @@ def limits(cfg, events, expect, design, rng):
     expect["phases"] = phases
 
 
+# Doppler through the FLL-to-PLL handover, third-order PLL at 50 dB-Hz. The ramp
+# uses the main-path 40 Hz loop at M = 1024 (Bn T = 0.041). Without the FLL term
+# a 2 kHz/s step moves that loop by 0.44 turn in the discrete loop model, so the
+# step test widens to 100 Hz at M = 256, where the model peaks at 0.07 turn.
+DOPPLER_TESTS = {
+    "ramp_5k_third": {"offset": 200.0, "rate": 5000.0, "step_to": None, "pll_bn": 40.0,
+                      "fll_k": 8, "pll_k": 10, "handover": 32, "samples": 1_000_000},
+    "rate_step_handover": {"offset": 100.0, "rate": 0.0, "step_to": 2000.0, "pll_bn": 100.0,
+                           "fll_k": 8, "pll_k": 8, "handover": 64, "samples": 600_000},
+}
+DOPPLER_FLL_BN = 50.0
+DOPPLER_PLL_START = 150_000
+DOPPLER_SETTLE = 250_000
+DOPPLER_STEP_DELAY = 12_000
+# the mean written rate over the last writes must be within 1% of the ramp
+DOPPLER_RATE_TOLERANCE = 0.01
+DOPPLER_RATE_WRITES = 64
+
+
+def doppler(test, cfg, events, expect, design, rng):
+    plan = DOPPLER_TESTS[test]
+    loop_rate, tau = design["loop_rate"], design["tau"]
+    carrier(cfg, plan["offset"], 50.0, loop_rate, rng)
+    cfg["carrier_rate"] = track.rate_word(plan["rate"])
+    cfg["nco_freq"] = track.hz_to_freq_word(CENTRE_HZ)
+    cfg["nco_rate"] = 0
+    cfg["fll_sum_log2"] = plan["fll_k"]
+    cfg["pll_sum_log2"] = plan["pll_k"]
+    cfg["pll_third_order"] = 1
+    cfg["handover_updates"] = plan["handover"]
+    fll_period = (1 << plan["fll_k"]) / loop_rate
+    pll_period = (1 << plan["pll_k"]) / loop_rate
+    fll = ld.design(DOPPLER_FLL_BN, fll_period, tau, fll=True)
+    pll = ld.design(plan["pll_bn"], pll_period, tau, order=3)
+    design["fll"], design["pll"], design["pll_period"] = fll, pll, pll_period
+    cfg.update(ld.registers(fll, fll=True))
+    cfg.update(ld.registers(pll, fll=False))
+    cfg["samples"] = plan["samples"]
+    events.append((0, "mode", track.TRK_FLL, "load"))
+    events.append((DOPPLER_PLL_START, "mode", track.TRK_PLL, "-"))
+    final_rate = plan["rate"]
+    if plan["step_to"] is None:
+        hold_from = DOPPLER_PLL_START + DOPPLER_SETTLE
+    else:
+        hold_from = DOPPLER_PLL_START + DOPPLER_STEP_DELAY
+        events.append((hold_from, "carrier_rate", track.rate_word(plan["step_to"]), "-"))
+        final_rate = plan["step_to"]
+    cfg["measure_from"] = hold_from
+    expect["doppler"] = {
+        "pll_start": DOPPLER_PLL_START,
+        "handover_end": DOPPLER_PLL_START + plan["handover"] * (1 << plan["pll_k"]),
+        "hold_from": hold_from,
+        "step": plan["step_to"] is not None,
+        "rate_word": track.rate_word(final_rate),
+        "rate_hz_s": final_rate,
+        "rate_tolerance": DOPPLER_RATE_TOLERANCE,
+        "rate_writes": DOPPLER_RATE_WRITES,
+        "slip_limit_rad": 0.5 * np.pi,
+    }
+    # the last write carries the proportional term of one noisy sum, so allow
+    # four sigma of c1 times the phase noise of a sum
+    sum_sigma_turn = 1.0 / (2.0 * np.pi * np.sqrt(2.0 * 10.0**5.0 * pll_period))
+    expect["final_hz"] = 4.0 * pll["c"][0] * sum_sigma_turn
+    expect["locked"] = True
+
+
 def build(test, seed):
     rng = np.random.default_rng(seed)
     events = []
@@ -224,6 +290,8 @@ def build(test, seed):
                 events.append((30_000, "freeze", 0, "-"))
         elif test == "track_limits":
             limits(cfg, events, expect, design, rng)
+        elif test in DOPPLER_TESTS:
+            doppler(test, cfg, events, expect, design, rng)
         else:
             raise SystemExit(f"unknown test {test}")
 
