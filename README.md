@@ -88,12 +88,13 @@ are in `doc/interface.rst`.
 | NCO spurs at least 110 dBc below a full-scale tone | typical word -131.9 dBc, fs/12 -115.7 dBc, worst word found -107.6 dBc (miss, see known issues) | `make test-frontend` |
 | Channel-0 power within 0.02 dB of the model over 60 dB | worst 0.0016 dB from -5 to -65 dBFS | `make test-meas` |
 | Channel 35 dB below channel 0 within 0.05 dB and 0.3° | worst 0.0078 dB and 0.028° | `make test-meas` |
-| RMS phase error within 10% of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz | variance ratio 0.96 to 1.04 at 5 kSPS (4,000,000 samples), 0.98 to 1.07 at 1 MSPS (200,000,000 samples) | `make test-long` |
+| RMS phase error within 10% of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz | variance ratio 1.02 to 1.04 at 5 kSPS (4,000,000 samples), 0.98 to 1.07 at 1 MSPS (200,000,000 samples) | `make test-long` |
 | Same, over 200,000 loop samples | 5 kSPS: 0.963, 1.092, 1.105, 1.036; 1 MSPS: cannot be decided in 0.2 s (see known issues) | `make test-track` |
+| Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | locked with no cycle slip, rate within 1% | `make test-track` |
 | 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 100 of 100 at 125 kSPS, one spectrum per step; 93 of 100 at 1 MSPS with 8 spectra per step | `make test-acq`, `make test-long` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 600 MHz at the slow corner | see known issues | `make synth` |
+| 600 MHz at the slow corner | worst setup slack -63.9 ps, 305,772 cells, 56,709 um2, no latch, every RAM over 4,096 bits a macro (miss, see known issues) | `make synth` |
 
 ## MAC count
 
@@ -126,7 +127,9 @@ runs its tests, and `make test-<bench>` runs one. `make elab` checks the whole
 design for latches, combinational loops and undriven or multiply driven nets.
 `make mutants` runs the planted-fault table (`dv/mutants/mutants.tsv`, which
 holds deliberate test bugs applied to copies). `make test-long`, `make
-coverage` and `make synth` run outside CI. The Python model needs NumPy and
+coverage`, `make formal` and `make synth` run outside CI. `make test SIM=team`
+runs the benches in the second simulator; only the decimation bench has been
+run there so far (24 passed). The Python model needs NumPy and
 SciPy (`dv/requirements.txt`). The team's tool commands and versions are in
 `tools/`.
 
@@ -148,10 +151,12 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 - The holdover loss count runs in every state, so a loss left over from a long low-C/N0 search sends FLL to HOLDOVER one clock after verification.
 - Near the holdover frequency limit (about 300 MHz) the rate estimate stays at its own limit, where the tracking loop would clear its rate.
 - No test plays a 35 dB-Hz carrier with noise through the AGC at 1 MSPS, so the 45 dB headroom is shown by calculation only.
-- REACQUIRE, ENABLE cleared in HOLDOVER or REACQUIRE, the third-order loop and a rate step during handover are not exercised at the top level.
+- REACQUIRE, ENABLE cleared in HOLDOVER or REACQUIRE, the third-order loop and a rate step during handover are not exercised at the top level; the last two are tested at the tracking bench (`ramp_5k_third`, `rate_step_handover`).
+- The third-order loop design has a lightly damped pole pair (damping about 0.22), so a rate error left by the handover rings for about 140 ms and can slip a cycle before lock; the specification gives no slip criterion or bandwidth rule for a 5 kHz/s ramp.
 - The mixer saturation flag can never be raised, because the sine never exceeds its range; the flag and its assertion are kept.
 - The record stream carries at most two beats every three clocks, to keep TREADY out of the RAM enable path.
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
+- The control unit's planted faults are not in CI yet: against the top-level tests M28 is caught and M30 is proved equivalent, but M25 (verify timeout boundary), M26 (VERIFY wait count) and M29 (a commit-check reset value) survive and need directed tests.
 - One planted fault (M10) is waived as equivalent by reading the code; its tool proof did not finish.
 - The sequencer proof covers settings up to 1, or up to 2 with one loop sample per interval and update; larger settings were undecided after 10 minutes.
 - Coverage and the proofs run outside CI for now. `make coverage` over the unit benches gave 96% or more of lines and branches in every unit it reached; the control unit is reached only by the top bench, which was not run under coverage. `make formal` proves the record FIFO and stream (unbounded), the FIFO and stream together (to depth 18) and the sequencer bound (unbounded, small settings).
