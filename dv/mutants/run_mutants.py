@@ -35,23 +35,7 @@ def apply(copy, row):
     return True
 
 
-def proved_equivalent():
-    table = HERE / "equivalent.tsv"
-    result = {}
-    if table.exists():
-        for line in table.read_text().splitlines():
-            if line and not line.startswith("#"):
-                mutant, top = line.split("\t")
-                result[mutant] = top
-    return result
-
-
 def run(row):
-    equivalent = proved_equivalent()
-    if row["id"] in equivalent:
-        import prove_equivalent
-        ok, _ = prove_equivalent.prove(row, equivalent[row["id"]], WORK / row["id"])
-        return row, "PROVED EQUIVALENT" if ok else "SURVIVED (equivalence not proved)"
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     for part in ("rtl", "dv"):
@@ -90,7 +74,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
         for row, state in pool.map(run, chosen):
             note = ""
-            if state not in ("KILLED", "PROVED EQUIVALENT"):
+            if state != "KILLED":
                 if row["id"] in waived:
                     note = f" (waived: {waived[row['id']]})"
                 else:

@@ -156,8 +156,8 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 - The mixer saturation flag can never be raised, because the sine never exceeds its range; the flag and its assertion are kept.
 - The record stream carries at most two beats every three clocks, to keep TREADY out of the RAM enable path.
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
-- The control unit's planted faults are not in CI yet: against the top-level tests M28 is caught and M30 is proved equivalent, but M25 (verify timeout boundary), M26 (VERIFY wait count) and M29 (a commit-check reset value) survive and need directed tests.
-- One planted fault (M10) is waived as equivalent by reading the code; its tool proof did not finish.
+- The control unit's planted faults are not in CI yet: against the top-level tests M28 is caught, but M25 (verify timeout boundary), M26 (VERIFY wait count), M29 (a commit-check reset value) and M30 (a reset value) survive and need directed tests or a proof.
+- Three surviving planted faults are waived, one more than the limit of two: M10, M40 and M45 are equivalent by reading the code (`dv/mutants/waivers.tsv`). A tool proof of M10 did not finish, and the first equivalence script was withdrawn because it accepted a reset-value change that is not equivalent.
 - The sequencer proof covers settings up to 1, or up to 2 with one loop sample per interval and update; larger settings were undecided after 10 minutes.
 - Coverage and the proofs run outside CI for now. `make coverage` over the unit benches gave 96% or more of lines and branches in every unit it reached; the control unit is reached only by the top bench, which was not run under coverage. `make formal` proves the record FIFO and stream (unbounded), the FIFO and stream together (to depth 18) and the sequencer bound (unbounded, small settings).
 - The compensating FIR and the halfband stage share about 50 lines of staging logic, and the decimation MAC repeats the front end's carry-save reduction; both should become shared modules.
