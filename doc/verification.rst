@@ -111,17 +111,31 @@ Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults planted in copies of the RTL.
-The lines were drawn with ``shuf`` by ``dv/mutants/draw.py``, six per unit for
-the first five units (three in control logic, three in data path) and four for
-each later unit. The fault on a line is the first operator of a fixed list that
-applies. ``make mutants`` applies each fault of an enabled unit to a copy and
-runs the named test, which must fail on it. Build errors and wall-clock limits
-never count as a catch. Waived survivors and their reasons are in
-``dv/mutants/waivers.tsv``.
+The lines were drawn with ``shuf`` by ``dv/mutants/draw.py``: six per unit for
+the first five units (three in control logic, three in the data path), four
+for each later unit, and three more front-end data-path lines after the first
+three were rewritten. The fault on a line is one operator of a fixed list that
+applies to it. A row leaves the table only when its line no longer exists.
+``make mutants`` applies each fault of an enabled unit (``enabled.txt``) to a
+copy and runs the named test, which must fail on it. Build errors and
+wall-clock limits never count as a catch. Waived survivors and their reasons
+are in ``dv/mutants/waivers.tsv``.
 
 Coverage
 --------
 
-``make coverage`` runs the benches under Verilator with line and branch
-coverage and reports each unit against 90%. Exclusions, each with its reason,
-go in ``dv/coverage_exclusions.tsv``. It is not part of CI yet.
+``make coverage`` runs benches under Verilator with line and branch coverage
+and reports each unit against 90%. Over the unit benches every unit it reached
+had 96% or more of its lines and branches. The control unit is reached only by
+the top bench, which has not been run under coverage. Exclusions, each with
+its reason, would go in ``dv/coverage_exclusions.tsv``; there are none.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, which
+``formal/README.rst`` describes: the record FIFO keeps order and loses and
+duplicates nothing, the stream holds its beats while stalled, and the
+sequencer leaves HOLDOVER for SEARCH, REACQUIRE or a held lock within the
+bound that :doc:`control` derives. Each property is also a concurrent
+assertion in the proof harness.
