@@ -161,4 +161,4 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 - The sequencer proof covers settings up to 1, or up to 2 with one loop sample per interval and update; larger settings were undecided after 10 minutes.
 - Coverage and the proofs run outside CI for now. `make coverage` over the unit benches gave 96% or more of lines and branches in every unit it reached; the control unit is reached only by the top bench, which was not run under coverage. `make formal` proves the record FIFO and stream (unbounded), the FIFO and stream together (to depth 18) and the sequencer bound (unbounded, small settings).
 - The compensating FIR and the halfband stage share about 50 lines of staging logic, and the decimation MAC repeats the front end's carry-save reduction; both should become shared modules.
-- CI takes well over the ten-minute aim, mostly the top-level build and the long main-path tests.
+- CI takes about 30 minutes in a fresh clone, over the ten-minute aim, mostly the top-level build, the long main-path tests and the planted faults.
