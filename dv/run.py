@@ -111,7 +111,9 @@ def main():
     opts = parser.parse_args()
 
     bench_dir = ROOT / "dv" / opts.bench
-    build_dir = ROOT / "build" / (opts.bench + ("_cov" if opts.coverage else ""))
+    # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
+    build_root = Path(os.environ.get("MBT_BUILD", ROOT / "build"))
+    build_dir = build_root / (opts.bench + ("_cov" if opts.coverage else ""))
     build_dir.mkdir(parents=True, exist_ok=True)
     tests = read_tests(bench_dir)
     if opts.test:
