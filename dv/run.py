@@ -112,7 +112,7 @@ def main():
 
     bench_dir = ROOT / "dv" / opts.bench
     # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
-    build_root = Path(os.environ.get("MBT_BUILD", ROOT / "build"))
+    build_root = Path(os.environ.get("MBT_BUILD", ROOT / "build")).resolve()
     build_dir = build_root / (opts.bench + ("_cov" if opts.coverage else ""))
     build_dir.mkdir(parents=True, exist_ok=True)
     tests = read_tests(bench_dir)
