@@ -170,6 +170,8 @@ package mbt_pkg;
     logic               integrator_sat;  // pulse: a loop integrator saturated
     logic signed [15:0] lock_metric;     // running average of normalized I, Q1.15
     logic signed [15:0] phase_error;     // last phase discriminator, Q1.15 of pi
+    logic               loop_rate_valid; // pulse: loop_rate updated by a PLL update
+    rate_t              loop_rate;       // PLL filtered rate state as an NCO rate word
   } track_status_t;
 
   typedef struct packed {

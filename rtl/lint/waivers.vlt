@@ -7,3 +7,8 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // Assertions sample the reset inside disable iff, which Verilator counts as a
 // synchronous use of an asynchronous reset. Simulation only.
 lint_off -rule SYNCASYNCNET
+
+// The loop rate in the tracking status is read by the holdover unit alone;
+// the register file and the record builder take the other fields.
+lint_off -rule UNUSEDSIGNAL -file "*/mbt_apb_regs.sv" -match "*'track_status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/mbt_record_builder.sv" -match "*'track_status_i'*"

@@ -215,6 +215,8 @@ module mbt_track
     status_o.integrator_sat = integrator_sat;
     status_o.lock_metric    = lock_metric;
     status_o.phase_error    = phase_error_q;
+    status_o.loop_rate_valid = 1'b0;
+    status_o.loop_rate       = '0;
   end
 
   `MBT_ASSERT(write_only_tracking_a, nco_cmd_o.valid |-> tracking, clk_i, rst_ni)
