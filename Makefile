@@ -19,7 +19,9 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -F $(FILELIST) --error-limit=50
 
-test: $(addprefix test-,$(BENCHES)) test-header
+# Every bench is built once, side by side, and all tests share one pool of jobs
+test: test-header
+	$(PYTHON) dv/run.py $(BENCHES)
 
 # Software register header against the register map that the top bench checks
 test-header:
@@ -35,11 +37,19 @@ test-long:
 
 FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover
 
+# Proofs run side by side; a proof that fails, errs or is left undecided fails the target
 formal:
+	@mkdir -p build/formal
 	@for proof in $(FORMAL_PROOFS); do \
-	  sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal_$$proof.log 2>&1; \
-	  grep -q "DONE (PASS, rc=0)" build/formal_$$proof.log && echo "PASS $$proof" || { echo "FAIL $$proof"; failed=1; }; \
-	done; test -z "$$failed"
+	  ( timeout 1500 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
+	    echo $$? > build/formal/$$proof.rc ) & \
+	done; wait; \
+	passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat build/formal/$$proof.rc)" = 0 ] && grep -q "DONE (PASS, rc=0)" build/formal/$$proof.log; then \
+	    echo "PASS $$proof"; passed=$$((passed + 1)); \
+	  else echo "FAIL $$proof (see build/formal/$$proof.log)"; failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; test $$failed = 0
 
 coverage:
 	$(PYTHON) dv/coverage.py $(BENCHES)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build one bench and run its tests from dv/<bench>/tests.list."""
+"""Build benches side by side and run their tests from dv/<bench>/tests.list in one pool."""
 
 import argparse
 import concurrent.futures
@@ -13,11 +13,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+WATCHDOG = re.compile(r"^\+watchdog=(\d+)$")
 
 
-def read_tests(bench_dir):
+def read_tests(bench):
     tests = []
-    for line in (bench_dir / "tests.list").read_text().splitlines():
+    for line in (ROOT / "dv" / bench / "tests.list").read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
@@ -26,6 +27,7 @@ def read_tests(bench_dir):
         if known_fail:
             words = words[1:]
         tests.append({
+            "bench": bench,
             "name": words[0],
             "seed": int(words[1]),
             "plusargs": words[2:],
@@ -34,15 +36,24 @@ def read_tests(bench_dir):
     return tests
 
 
-def verilator_build(bench, bench_dir, build_dir, coverage):
+def weight(test):
+    # Longest first, so the pool ends on short tests
+    for word in test["plusargs"]:
+        match = WATCHDOG.match(word)
+        if match:
+            return int(match.group(1))
+    return 0
+
+
+def verilator_build(bench, build_dir, coverage, threads):
     obj = build_dir / "obj"
     cmd = [
         "verilator", "--binary", "--timing", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
-        "-O2", "-j", str(os.cpu_count() or 2),
+        "-O2", "-j", str(threads),
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--top-module", f"tb_{bench}",
-        "-F", str(bench_dir / "bench.f"),
+        "-F", str(ROOT / "dv" / bench / "bench.f"),
         "-Mdir", str(obj), "-o", "Vtb",
     ]
     if coverage:
@@ -50,25 +61,45 @@ def verilator_build(bench, bench_dir, build_dir, coverage):
     return cmd, [str(obj / "Vtb")]
 
 
-def external_build(bench, bench_dir, build_dir):
+def external_build(bench, build_dir):
     # The simulator commands come from the make include that selects it.
-    fields = {"top": f"tb_{bench}", "bench_f": str(bench_dir / "bench.f"), "build": str(build_dir),
-              "seed": "{seed}"}
+    fields = {"top": f"tb_{bench}", "bench_f": str(ROOT / "dv" / bench / "bench.f"),
+              "build": str(build_dir), "seed": "{seed}"}
     build = shlex.split(os.environ["MBT_SIM_BUILD"].format(**fields))
     run = shlex.split(os.environ["MBT_SIM_RUN"].format(**fields))
     return build, run
 
 
-def run_test(test, run_cmd, bench_dir, build_dir, timeout, coverage):
+def build(bench, build_dir, coverage, threads):
+    build_dir.mkdir(parents=True, exist_ok=True)
+    if "MBT_SIM_BUILD" in os.environ and not coverage:
+        build_cmd, run_cmd = external_build(bench, build_dir)
+    else:
+        build_cmd, run_cmd = verilator_build(bench, build_dir, coverage, threads)
+    start = time.time()
+    result = subprocess.run(build_cmd, cwd=ROOT / "dv" / bench, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    (build_dir / "build.log").write_text(result.stdout)
+    ok = result.returncode == 0
+    if not ok:
+        print(result.stdout[-4000:])
+        print(f"{bench}: build failed")
+    else:
+        print(f"{bench}: built in {time.time() - start:.0f} s", flush=True)
+    return bench, ok, run_cmd
+
+
+def run_test(test, run_cmd, build_dir, timeout, coverage):
+    bench_dir = ROOT / "dv" / test["bench"]
     out = build_dir / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "sim.log"
     args = ["--test", test["name"], "--seed", str(test["seed"]), "--out", str(out)]
     start = time.time()
 
-    def step(cmd, **kw):
+    def step(cmd):
         return subprocess.run(cmd, cwd=out, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout, **kw)
+                              text=True, timeout=timeout)
 
     try:
         stim = bench_dir / "stim.py"
@@ -103,45 +134,49 @@ def run_test(test, run_cmd, bench_dir, build_dir, timeout, coverage):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("bench")
+    parser.add_argument("benches", nargs="+")
     parser.add_argument("--test", action="append", help="run only these tests")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--builds", type=int, default=3, help="benches built at once")
     parser.add_argument("--coverage", action="store_true")
     opts = parser.parse_args()
 
-    bench_dir = ROOT / "dv" / opts.bench
     # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
     build_root = Path(os.environ.get("MBT_BUILD", ROOT / "build")).resolve()
-    build_dir = build_root / (opts.bench + ("_cov" if opts.coverage else ""))
-    build_dir.mkdir(parents=True, exist_ok=True)
-    tests = read_tests(bench_dir)
+    suffix = "_cov" if opts.coverage else ""
+    build_dirs = {bench: build_root / (bench + suffix) for bench in opts.benches}
+
+    tests = [t for bench in opts.benches for t in read_tests(bench)]
     if opts.test:
         tests = [t for t in tests if t["name"] in opts.test]
         if not tests:
-            print(f"no test named {opts.test} in {opts.bench}")
+            print(f"no test named {opts.test} in {' '.join(opts.benches)}")
             return 1
+    wanted = {t["bench"] for t in tests}
 
-    if "MBT_SIM_BUILD" in os.environ and not opts.coverage:
-        build_cmd, run_cmd = external_build(opts.bench, bench_dir, build_dir)
-    else:
-        build_cmd, run_cmd = verilator_build(opts.bench, bench_dir, build_dir, opts.coverage)
-    result = subprocess.run(build_cmd, cwd=bench_dir, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True)
-    (build_dir / "build.log").write_text(result.stdout)
-    if result.returncode != 0:
-        print(result.stdout[-4000:])
-        print(f"{opts.bench}: build failed")
-        print(f"0 passed, {len(tests)} failed")
-        return 1
+    threads = max(1, opts.jobs // min(opts.builds, len(wanted)))
+    run_cmds = {}
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.builds) as pool:
+        jobs = [pool.submit(build, b, build_dirs[b], opts.coverage, threads) for b in sorted(wanted)]
+        for job in concurrent.futures.as_completed(jobs):
+            bench, ok, run_cmd = job.result()
+            if ok:
+                run_cmds[bench] = run_cmd
+    for test in tests:
+        if test["bench"] not in run_cmds:
+            failed += 1
+            print(f"{'FAIL (bench did not build)':40s} {test['bench']}/{test['name']}")
+    tests = sorted((t for t in tests if t["bench"] in run_cmds), key=weight, reverse=True)
 
-    passed = failed = known = 0
+    passed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        jobs = [pool.submit(run_test, t, run_cmd, bench_dir, build_dir, opts.timeout, opts.coverage)
-                for t in tests]
+        jobs = [pool.submit(run_test, t, run_cmds[t["bench"]], build_dirs[t["bench"]],
+                            opts.timeout, opts.coverage) for t in tests]
         for job in concurrent.futures.as_completed(jobs):
             test, ok, why, seconds = job.result()
-            name = f"{opts.bench}/{test['name']}"
+            name = f"{test['bench']}/{test['name']}"
             if test["known_fail"]:
                 known += 1
                 state = "KNOWN-FAIL, passes now" if ok else f"KNOWN-FAIL ({why})"
