@@ -238,6 +238,25 @@ def main():
           f"{totals['reject']} with PPS_REJECT, {totals['missing']} missing and "
           f"{totals['rejected']} rejected edges")
 
+    # Stream rate: every window opened by a mark and closed by the next one
+    beat_cycles = [cycle for record in records for cycle, _ in record]
+    marks = [(int(words[0]), words[2]) for words in outputs if words[1] == "mark"]
+    drains = 0
+    for (begin, name), (finish, _) in zip(marks, marks[1:]):
+        if name != "drain":
+            continue
+        inside = [c for c in beat_cycles if begin <= c < finish]
+        gaps = [(a, b) for a, b in zip(inside, inside[1:]) if b != a + 1]
+        span = inside[-1] - inside[0] + 1 if inside else 0
+        print(f"STREAM drain from cycle {begin}: {len(inside)} beats in {span} clocks "
+              f"with TREADY high, {len(inside) / max(span, 1):.3f} beats per clock")
+        if len(inside) < 60:
+            fail(f"drain from cycle {begin} carried only {len(inside)} beats")
+        if gaps:
+            fail(f"drain from cycle {begin}: {len(gaps)} clocks without a beat while TREADY was "
+                 f"high and records were waiting, first after the beat of cycle {gaps[0][0]}")
+        drains += 1
+
     # what each test must have exercised
     needs = {
         "fifo_full": totals["dropped"] > 0,
@@ -245,7 +264,11 @@ def main():
         "pps_glitch": totals["rejected"] >= 2 and totals["reject"] > 0,
         "pps_late": totals["rejected"] >= 1,
         "reset_traffic": len(epochs) == 3,
+        "stream_rate": drains == 3 and totals["dropped"] == 0,
     }
+    for name in ("random_ready_1", "random_ready_2", "random_ready_3"):
+        # the load is far below what the FIFO holds through the longest stall
+        needs[name] = totals["records"] >= 1500 and totals["dropped"] == 0
     if not needs.get(args.test, True):
         fail(f"{args.test} did not reach its case")
     if errors:

@@ -425,6 +425,87 @@ module tb_output;
     drain();
   endtask
 
+  // Ready runs of random length, from short flicker to stalls longer than a record
+  task automatic random_ready_script(input int unsigned clocks);
+    int unsigned length;
+    bit level;
+    u_sink.ready_script.delete();
+    level = 1'b0;
+    while (u_sink.ready_script.size() < clocks) begin
+      case ($urandom_range(3, 0))
+        0: length = $urandom_range(3, 1);
+        1: length = $urandom_range(12, 1);
+        2: length = $urandom_range(60, 4);
+        default: length = $urandom_range(300, 20);
+      endcase
+      repeat (length) u_sink.ready_script.push_back(level);
+      level = !level;
+    end
+    u_sink.script_position = 0;
+    u_sink.ready_mode = u_sink.READY_SCRIPT;
+  endtask
+
+  task automatic mark(input string name);
+    $fdisplay(output_log, "%0d mark %s", cycle, name);
+  endtask
+
+  // Records queued behind a stalled sink, then drained with TREADY held high
+  task automatic test_stream_rate();
+    u_pps.start(SECOND, 20, 700);
+    repeat (3) begin
+      u_sink.set_script("0");
+      traffic(100, 0);
+      for (int k = 0; k < 22; k++) begin
+        @(negedge clk);
+        clear_pulses();
+        randomize_fields();
+        case (k % 3)
+          0: status_req = 1'b1;
+          1: acq_status.event_kind = acq_event_e'($urandom_range(7, 1));
+          default: begin
+            seq_state_e previous = seq_state;
+            while (seq_state == previous) seq_state = states[$urandom_range(6, 0)];
+          end
+        endcase
+        traffic(40, 0);
+      end
+      traffic(200, 0);
+      mark("drain");
+      u_sink.ready_mode = u_sink.READY_ALWAYS;
+      traffic(400, 0);
+      mark("end");
+    end
+
+    // Triggers while the sink takes every beat
+    mark("live");
+    traffic(20_000, 20);
+    mark("end");
+    drain();
+  endtask
+
+  // Triggers at least 60 clocks apart, so that the queue never overflows
+  task automatic spaced_traffic(input int unsigned clocks, input int unsigned rate);
+    seq_state_e previous;
+    for (int unsigned k = 0; k < clocks; k++) begin
+      previous = seq_state;
+      traffic_clock(rate, 1'b1);
+      if (meas.valid || status_req || acq_status.event_kind != ACQ_EV_NONE || seq_state != previous)
+        for (int unsigned hold = 0; hold < 60; hold++) begin
+          traffic_clock(0, 1'b1);
+          k++;
+        end
+    end
+    @(negedge clk);
+    clear_pulses();
+  endtask
+
+  task automatic test_random_ready();
+    u_pps.start(SECOND, 20, 700);
+    random_ready_script(200_000);
+    spaced_traffic(200_000, 30);
+    drain();
+  endtask
+
   task automatic test_reset_traffic();
     u_pps.start(SECOND, 20, 700);
     u_sink.set_random_ready(200);
@@ -494,6 +575,8 @@ module tb_output;
       "pps_late": test_pps_late();
       "rearm": test_rearm();
       "reset_traffic": test_reset_traffic();
+      "stream_rate": test_stream_rate();
+      "random_ready_1", "random_ready_2", "random_ready_3": test_random_ready();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
