@@ -11,7 +11,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 from mbt_model import track  # noqa: E402
 
-PHASE_TOLERANCE = 0.10
+# The target is on the RMS phase error, so 10% of the RMS is 0.81 to 1.21 of the variance
+RMS_TOLERANCE = 0.10
 MAX_SHOWN = 12
 
 
@@ -415,18 +416,21 @@ def phase_noise(out, expect):
     stats = read_stats(out / "phase_stats.txt")
     if stats["count"] <= 0:
         raise Failure("no phase error samples measured")
-    ratio = stats["mean_square"] / expect["theory"]
+    variance_ratio = stats["mean_square"] / expect["theory"]
+    rms_ratio = math.sqrt(variance_ratio)
     rms_deg = math.degrees(math.sqrt(stats["mean_square"]))
     theory_deg = math.degrees(math.sqrt(expect["theory"]))
     print(f"RESULT {expect['test']}: C/N0 {expect['cn0']} dB-Hz, loop rate "
           f"{expect['design']['loop_rate']:.0f} SPS, PLL M = {1 << expect['cfg']['pll_sum_log2']}, "
           f"Bn T = {expect['bn_t']:.4f}, {int(stats['count'])} loop samples measured, "
           f"RMS {rms_deg:.3f} deg against theory {theory_deg:.3f} deg, "
-          f"variance ratio {ratio:.3f} (target 1 +/- {PHASE_TOLERANCE}), "
-          f"expected statistical spread of the ratio +/- {expect['spread']:.3f}, "
+          f"RMS ratio {rms_ratio:.3f} (target 1 +/- {RMS_TOLERANCE}), "
+          f"variance ratio {variance_ratio:.3f}, "
+          f"expected statistical spread of the variance ratio +/- {expect['spread']:.3f}, "
           f"mean {math.degrees(stats['mean']):+.3f} deg")
-    if abs(ratio - 1.0) > PHASE_TOLERANCE:
-        return [f"variance ratio {ratio:.3f} outside 1 +/- {PHASE_TOLERANCE}"]
+    if abs(rms_ratio - 1.0) > RMS_TOLERANCE:
+        return [f"RMS ratio {rms_ratio:.3f} outside 1 +/- {RMS_TOLERANCE} "
+                f"(variance ratio {variance_ratio:.3f})"]
     return []
 
 
