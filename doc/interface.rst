@@ -1076,7 +1076,8 @@ fields (600 for the reset set).
      - 15:0
      - ``HANDOVER_UPDATES``
      - 0
-     - Updates with the FLL error added to the PLL
+     - PLL updates that still carry the FLL terms, any value with either
+       loop order
    * - 0x15C
      - ``TRK_FLL_CONV``
      - 15:0

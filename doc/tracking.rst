@@ -113,6 +113,8 @@ increments into both. The PLL filter adds a proportional term to the NCO write,
 and its increments go into the same two integrators, the rate one only when the
 loop is third order. Third order is therefore the second-order loop plus
 ``pll_c3`` and the rate update, and it is selected by ``cfg_i.pll_third_order``.
+The second-order loop has no rate state, so every PLL update with
+``pll_third_order = 0`` leaves rho at zero.
 
 States
 ~~~~~~
@@ -164,7 +166,8 @@ Terms, all zero unless stated:
   ``drho_p = P(pll_c3, e_p)`` if ``pll_third_order`` is set.
 * FLL sum with a valid e_f: ``dnu_f = P(fll_c1, e_f)``, ``drho_f = P(fll_c2, e_f)``.
 * PLL sum during handover (``h < handover_updates``, see below) with a valid
-  e_f: ``dnu_f`` and ``drho_f`` as for an FLL sum.
+  e_f: ``dnu_f`` as for an FLL sum, and ``drho_f`` as for an FLL sum only if
+  ``pll_third_order`` is set.
 * Ramp advance: ``adv = rho_w * loop_decim * 2^k``, where k is the sum's own k
   and ``loop_decim`` is the number of ADC samples per loop sample. This is
   exactly what the NCO added to its frequency since the last write, because
@@ -179,13 +182,17 @@ Update:
    nu'   = nu + adv + dnu_p + dnu_f
    nu    = nu' limited to [limit_lo, limit_hi]
    if nu' was outside the limits: rho = 0
+   if PLL sum and pll_third_order = 0: rho = 0
    rho_w = rho >>> 16
    write freq = (nu + p) limited to [limit_lo, limit_hi], rate = rho_w
 
-``status_o.integrator_sat`` pulses for one clock on an update where rho' or nu'
-was limited. The written frequency is limited too, but that is not an
-integrator and raises no flag. The limits are the tracking limits that also
-clamp the NCO, so the loop never winds up against the NCO's own clamp.
+The ramp advance of an update uses the rate written by the update before, so
+the frequency stays continuous when rho is cleared. ``status_o.integrator_sat``
+pulses for one clock on an update where rho' or nu' was limited. Clearing rho
+in the second-order loop is not a limit and raises no flag. The written
+frequency is limited too, but that is not an integrator and raises no flag. The
+limits are the tracking limits that also clamp the NCO, so the loop never winds
+up against the NCO's own clamp.
 
 NCO write
 ~~~~~~~~~
@@ -230,14 +237,17 @@ before a change to ``TRK_OFF`` or ``TRK_HOLD``, is dropped at the port. Its
 states have already been committed, which does not matter because the next
 entry into tracking reloads them.
 
-In the second-order loop the rate state keeps the value it had when PLL mode
-began (the FLL's estimate, refined during handover), and the NCO keeps ramping
-at it. An error in that rate shows up as a static phase error of about
-``rate_error / wn^2``. Use the third order where the Doppler rate is not well
-known.
-
 Handover
 ~~~~~~~~
+
+The FLL and the PLL share nu and rho, and the sequencer does not pulse
+``load`` between FLL and PLL mode because the NCO owner stays the same. The
+PLL's rate state is therefore loaded from the FLL's rate at handover: the
+first PLL update starts from the rho that the last FLL update left, and the
+NCO is already ramping at it. A Doppler rate that the FLL has followed is not
+an error the PLL must pull in, which matters because a 10 Hz third-order loop
+cannot take a rate step of more than about 80 Hz/s without slipping (see
+`Cycle slips`_).
 
 The handover count h is cleared whenever the mode is not ``TRK_PLL`` and on
 ``ctrl_i.load``. It counts PLL updates and stops at 65,535. While
@@ -247,7 +257,46 @@ frequency error of successive PLL sums and the FLL coefficients unchanged
 FLL is removed. ``status_o.handover_done`` is high in ``TRK_PLL`` while
 ``h >= handover_updates``, so with ``handover_updates = 0`` it is high from
 the start of PLL mode. The first PLL sum after an FLL sum with a different k
-has no valid e_f, so it carries no FLL term.
+has no valid e_f, so it carries no FLL term. Every value of
+``handover_updates`` works with both loop orders.
+
+Third order. During the handover both the FLL rate term and the PLL rate term
+go into rho. The loop is then a wide type-3 loop with gains
+``c1 + cf1``, ``c2 + T cf2`` and ``c3``, so a rate step during the handover is
+followed with no steady phase error, and when the FLL term is removed rho
+already holds the new rate. The remaining transient is rung out by the
+third-order prototype below, whose pole pair has a damping of 0.7071 (and 0.5
+or more in the discrete loop within the Bn T limits).
+
+Second order. The loop has no rate state. The first PLL update takes its ramp
+advance at the rate the FLL left, which keeps the frequency continuous, and
+then clears rho and rho_w, so the NCO stops ramping at the write. During the
+handover only the FLL frequency term is added. The FLL rate estimate is never
+kept, because its noise is large against what a narrow second-order loop can
+carry: a 50 Hz FLL at 40 dB-Hz leaves a rate with about 330 Hz/s RMS of noise,
+which is a static error of 0.9 turn in a 10 Hz second-order loop. A true
+Doppler rate r then gives the usual static phase error ``r / wn^2`` turn (wn
+in rad/s), so the second-order loop serves carriers whose rate stays within
+its hold-in limit in `Loop limits`_.
+
+During the handover the FLL gains act on the PLL's update period, so the FLL's
+Bn times the PLL's T must also meet the limit in `Largest Bn T`_.
+
+Loop rate output
+~~~~~~~~~~~~~~~~
+
+``status_o.loop_rate`` (``rate_t``) is the PLL's filtered rate state as an NCO
+rate word, ``rho_w`` after the update. It is written by every third-order PLL
+update, including the handover updates, and ``status_o.loop_rate_valid``
+pulses for one clock with each such value, in the clock where its NCO write
+leaves ``nco_cmd_o``. When that write is dropped at the port (see above), the
+pulse is dropped too and loop_rate keeps its last value. Between pulses, and
+in every other mode, loop_rate holds the last value. It is 0 after reset.
+
+With the second-order loop the rate state is zero, so loop_rate_valid never
+pulses and loop_rate keeps its last third-order value (0 after reset). A user
+of the rate, such as the holdover tracker, must then take the rate from its own
+estimate.
 
 FLL convergence
 ~~~~~~~~~~~~~~~
@@ -314,9 +363,18 @@ F(s) = K1 + K2 / s + K3 / s^2.
 
 * Second-order PLL: K1 = 2 zeta wn, K2 = wn^2, K3 = 0, with
   Bn = (wn / 2) (zeta + 1 / (4 zeta)). The default damping is zeta = 0.7071.
-* Third-order PLL: K1 = 2.4 wn, K2 = 1.1 wn^2, K3 = wn^3, Bn = 0.7845 wn.
+* Third-order PLL: K1 = a wn, K2 = a wn^2, K3 = wn^3 with a = 1 + sqrt(2).
+  The closed-loop denominator is (s + wn)(s^2 + sqrt(2) wn s + wn^2), a real
+  pole at -wn and a pole pair with a damping of 0.7071, both at wn. The noise
+  bandwidth is ``Bn = wn (a^3 + a^2 - a) / (4 (a^2 - 1)) = 0.9053 wn``.
 * FLL, from frequency error (Hz) to NCO frequency: F(s) = K1 / s + K2 / s^2 with
   K1 = 2 zeta wn, K2 = wn^2 and the second-order Bn relation.
+
+We do not use the common third-order set K1 = 2.4 wn, K2 = 1.1 wn^2: its
+complex pole pair has a damping of 0.22, so a rate error left at handover rings
+for a long time and can slip a cycle before the loop settles. At 10 Hz its
+slowest mode decays with a time constant of 530 ms, against 128 ms for the
+prototype above.
 
 Bilinear transform
 ~~~~~~~~~~~~~~~~~~
@@ -331,6 +389,16 @@ structure is ``c1 + c2/u + T c3 z^-1/u^2``, in which the rate state adds
    c1 = K1 - K2 T / 2 + K3 T^2 / 4     (Hz per turn)
    c2 = K2 T                           (Hz per turn)
    c3 = K3 T                           (Hz/s per turn)
+
+and, with the third-order prototype,
+
+.. code-block:: text
+
+   c1 = a wn - a wn^2 T / 2 + wn^3 T^2 / 4
+   c2 = a wn^2 T
+   c3 = wn^3 T
+
+For the second order K3 = 0, so c3 = 0 and c1 = 2 zeta wn - wn^2 T / 2.
 
 For the FLL the error is e_f = f_err T and the same steps give ``cf1 = K1`` (Hz
 per turn) and ``cf2 = K2`` (Hz/s per turn). The bilinear transform also gives
@@ -382,7 +450,9 @@ Procedure
 2. Compute c1, c2, c3 (or cf1, cf2) for T and build H for T and tau.
 3. Solve for wn (for example with ``scipy.optimize.brentq`` between 0.2 and
    1.5 times the analog wn) so that Bn_realized equals Bn, and check that every
-   pole of H lies inside the unit circle.
+   pole of H lies inside the unit circle and that every complex pole pair has
+   a damping of 0.5 or more. A pole z maps to ``s = ln(z) / T`` and its damping
+   is ``-Re(s) / |s|``.
 4. Encode each coefficient as m and s in the units of the register table.
 
 Examples for Bn = 10 Hz with tau = 0.2 ms:
@@ -391,9 +461,9 @@ Examples for Bn = 10 Hz with tau = 0.2 ms:
 T          Order    wn / analog wn          c1 (Hz/turn)     c2 (Hz/turn)     c3 (Hz/s/turn)
 =========  =======  ======================  ===============  ===============  ==============
 10 ms      2        0.813                   20.51            2.353            0
-10 ms      3        0.836                   24.98            1.249            12.10
+10 ms      3        0.820                   20.89            1.979            7.423
 1 ms       2        0.975                   25.83            0.3381           0
-1 ms       3        0.978                   29.85            0.1711           1.940
+1 ms       3        0.976                   25.89            0.2807           1.254
 =========  =======  ======================  ===============  ===============  ==============
 
 (The 1 ms rows use tau = 0.1 ms.) These figures come from the procedure above,
@@ -403,52 +473,81 @@ Largest Bn T
 ~~~~~~~~~~~~
 
 The procedure can match Bn far beyond the point where the loop still behaves
-like its analog prototype, so the limit is set by closed-loop peaking. The
-table gives the largest Bn T for which the peaking of the matched discrete loop
-stays within 1 dB of the analog prototype (2.1 dB for the second order, 4.4 dB
-for the third order).
+like its analog prototype, so the limit is set by closed-loop peaking and
+damping. The table gives the largest Bn T for which the peaking of the matched
+discrete loop stays within 1 dB of the analog prototype (2.1 dB for the second
+order, 2.95 dB for the third order) and every complex pole pair keeps a damping
+of 0.5 or more. With tau = 2T the delay adds a pole pair whose damping sets the
+limit.
 
 ==========  ==================  ==================  ===========
 tau / T     Second-order PLL    Third-order PLL     FLL
 ==========  ==================  ==================  ===========
-0           0.14                0.29                0.14
-0.5         0.095               0.29                0.095
-1           0.07                0.29                0.07
-2           0.05                0.22                0.05
+0           0.14                0.20                0.14
+0.5         0.095               0.145               0.095
+1           0.07                0.11                0.07
+2           0.025               0.025               0.025
 ==========  ==================  ==================  ===========
 
-The specification limit is Bn T <= 0.07 for every loop with tau <= T, and
-Bn T <= 0.05 with tau up to 2T. In the third-order loop the matched wn falls
-quickly (0.84 of the analog value at Bn T = 0.1), which lowers the rate that
-the loop follows without error, so keep it below 0.05 where Doppler dynamics
-matter. The FLL's short M usually makes tau a large part of T, and the chain
-group delay dominates tau there.
+The specification limit is Bn T <= 0.07 for every loop with tau <= T, and Bn T
+<= 0.025 with tau up to 2T. In the third-order loop the matched wn falls as Bn
+T grows (0.82 of the analog value at Bn T = 0.1), which raises the phase error
+under jerk, so keep Bn T below 0.05 where Doppler dynamics matter. The FLL's
+short M usually makes tau a large part of T, and the chain group delay
+dominates tau there.
 
 Loop limits
 ~~~~~~~~~~~
 
-The thesis's relations for a high-gain second-order loop (sections 2.1.5 to
-2.1.9) give these values for the 10 Hz design with zeta = 0.7071
-(wn = 18.86 rad/s). Noise makes the acquisition figures optimistic. A digital
-integrator has unlimited DC gain, so static hold-in and pull-in are not bounded
-by the loop itself.
+These are the relations of a high-gain loop from the thesis (sections 2.1.5 to
+2.1.9), written for both prototypes and evaluated for Bn = 10 Hz with the
+analog wn (18.86 rad/s for the second order with zeta = 0.7071, 11.05 rad/s for
+the third order). Phase errors are in turns, wn in rad/s. The dynamic limits
+use the slip criterion below with the noise at 35 dB-Hz, which leaves 0.22 turn
+for the dynamic error. Noise makes the acquisition figures optimistic. A
+digital integrator has unlimited DC gain, so static hold-in and pull-in are not
+bounded by the loop itself.
 
-==================  ==========================================  ==========================================
-Limit               Relation                                    10 Hz design
-==================  ==========================================  ==========================================
-Noise bandwidth     Bn = (wn/2)(zeta + 1/(4 zeta))              10 Hz, realized exactly by the procedure
-Threshold           loop SNR (C/N0)/(2 Bn) of 10 dB             23 dB-Hz; at 35 dB-Hz the RMS error is 3.2 deg
-Lock-in             2 zeta wn                                   4.2 Hz
-Pull-in             unbounded (infinite Kv), time               20 Hz takes about 1.7 s; the FLL pulls in instead
-                    T_PI = dw^2 / (2 zeta wn^3)
-Hold-in (static)    limited by limit_lo and limit_hi            tracking limits
-Hold-in (rate)      wn^2 (second order)                         56.6 Hz/s; the third order has no rate error
-Pull-out            1.8 wn (zeta + 1)                           9.2 Hz frequency step
-==================  ==========================================  ==========================================
+==================  ==============================  ===============  ==============================  ===============
+Limit               Second order                    10 Hz            Third order                     10 Hz
+==================  ==============================  ===============  ==============================  ===============
+Noise bandwidth     (wn/2)(zeta + 1/(4 zeta))       10 Hz            0.9053 wn                       10 Hz
+Threshold           loop SNR (C/N0)/(2 Bn) = 10 dB  23 dB-Hz         same                            23 dB-Hz
+Lock-in             2 zeta wn / (2 pi) Hz           4.2 Hz           a wn / (2 pi) Hz                4.2 Hz
+Pull-in             unbounded, T_PI = df^2 /        20 Hz in 1.7 s   unbounded                       FLL pulls in
+                    (2 zeta wn^3), df in rad/s
+Hold-in (static)    limit_lo, limit_hi              tracking limits  limit_lo, limit_hi              tracking limits
+Hold-in (dynamic)   rate r: error r / wn^2          78 Hz/s          jerk J: error J / wn^3          300 Hz/s^2
+Pull-out            frequency step df: peak         9.1 Hz           frequency step: peak            8.9 Hz
+                    0.456 df / wn                                    0.273 df / wn
+Rate step           peak 1.04 dr / wn^2             75 Hz/s          peak 0.336 dr / wn^2            80 Hz/s
+==================  ==============================  ===============  ==============================  ===============
 
-The third-order 10 Hz loop (wn = 12.75 rad/s) follows a Doppler rate with no
-steady error, and its phase error under a constant jerk J (Hz/s^2) is about
-``2 pi J / wn^3`` rad, so 5 degrees at 29 Hz/s^2.
+The peak factors are the largest phase error of the prototype's error response
+to a unit step of frequency or rate. The third-order loop follows a constant
+Doppler rate with no steady error. A 5 kHz/s ramp is therefore followed once it
+is in rho, and because the FLL hands its rate over, the ramp does not appear
+to the PLL as a rate step. At the 10 Hz
+design the jerk allowed by the criterion is 300 Hz/s^2.
+
+Cycle slips
+~~~~~~~~~~~
+
+The discriminator is a four-quadrant angle, so a slip happens when the phase
+error passes half a turn and the loop settles one turn away. We take a loop to
+be free of slips when the peak dynamic phase error plus three times the RMS
+phase noise stays below a quarter turn:
+
+``e_dyn + 3 sqrt(Bn / (C/N0)) / (2 pi) < 0.25`` turn
+
+where e_dyn is the steady or peak error of the dynamics in `Loop limits`_. At
+35 dB-Hz and 10 Hz the noise term is 0.027 turn.
+
+A slip is measured on the unwrapped phase error, the carrier phase minus the
+NCO phase averaged over each sum, in turns and followed from sum to sum. One
+slip is counted each time that error, rounded to the nearest whole turn,
+changes value. A test that checks for slips starts counting at the end of the
+handover and requires a count of zero.
 
 FLL sum and convergence test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -479,12 +578,11 @@ We choose the FLL settings in this order:
    ``2^(-s/2)`` because the angle noise of successive differences cancels in
    the sum.
 5. Dwell. ``fll_conv_dwell`` at least ``2^(s+1)``, two time constants of A.
-6. Handover. With the second-order PLL set ``handover_updates = 0``. While
-   the PLL pulls in the phase it moves the frequency by tens of hertz, the FLL
-   term reads that as error and adds it to rho, and the second-order loop never
-   corrects rho afterwards. The result is a static phase error that can keep
-   the loop out of lock (a few hundred Hz/s of rate error is enough at
-   Bn = 40 Hz). The third-order PLL corrects rho, so it may use a handover.
+6. Handover. Any ``handover_updates`` works with either order (see
+   `Handover`_). The FLL's Bn times the PLL's T must meet the limit in
+   `Largest Bn T`_, because the FLL gains act at the PLL update period during
+   the handover. A handover of a few times ``1 / (Bn_fll T)`` updates lets a
+   rate step that arrives during the handover settle before the FLL leaves.
 
 A loop whose error stays at 2t or more then keeps A four standard deviations
 away from the threshold for the whole dwell, so it is not declared converged.
@@ -521,7 +619,7 @@ pll_c1                 0x54CBD397                     94.77 Hz per turn (Bn 40 H
 pll_c2                 0x453BC55B                     4.836 Hz per turn
 pll_c3                 0                              second order
 pll_third_order        0
-handover_updates       0                              see rule 6
+handover_updates       0                              no handover
 fll_conv_thresh        4295                           4 Hz
 fll_avg_shift          6 at 40 dB-Hz, 4 at 50 dB-Hz
 fll_conv_dwell         128 (40 dB-Hz), 32 (50 dB-Hz)
@@ -555,7 +653,7 @@ wideband noise, because noise adds only ``sigma^2 / M`` to ``|sum|^2 / M^2``.
 At 15 dB SNR per sum the bias is 0.14 dB. In FLL mode the shorter sums have
 lower SNR, and the AGC then levels carrier plus noise (3 dB at 0 dB per sum).
 
-The AGC computes |sum|^2 itself, with one 16 x 16 multiplier, rather than using
+The AGC computes ``|sum|^2`` itself, with one 16 x 16 multiplier, rather than using
 the CORDIC magnitude. The larger component is brought below 2^15 by a right
 shift b = max(0, p - 14), with p found as in the tracking normalization but
 over the 40-bit sum. Then ``Q = (re >>> b)^2 + (im >>> b)^2`` (32-bit unsigned)
@@ -670,7 +768,7 @@ set_i              in     loop_set_t          normalized sets, channel 0 used
 nco_status_i       in     nco_status_t        freq and rate, sampled at a reload
 nco_cmd_o          out    nco_cmd_t           one load-mode write per update
 sum_o              out    coh_sum_t           every completed sum, one clock
-status_o           out    track_status_t      levels, except integrator_sat (pulse)
+status_o           out    track_status_t      levels, except integrator_sat and loop_rate_valid
 =================  =====  ==================  =================================================
 
 ``mbt_agc``:
@@ -764,3 +862,6 @@ The RTL checks these properties with concurrent assertions:
 * A limited integrator (nu, rho, AGC gain) raises its flag in the same update.
 * ``nco_cmd_o.valid`` is only asserted in ``TRK_FLL`` or ``TRK_PLL``.
 * The FLL term is only added in PLL mode while ``h < handover_updates``.
+* A second-order PLL update leaves rho at zero.
+* ``loop_rate_valid`` only pulses with an NCO write of a third-order PLL
+  update, and then ``loop_rate`` equals the written rate.
