@@ -201,10 +201,13 @@ limit of 0 acts as 1. A sweep end counted in VERIFY never leaves VERIFY, and
 if it reaches the limit, the first sweep end after the return to REACQUIRE
 ends the narrow search.
 
-A loss that is still reported when FLL is entered sends the sequencer to
-HOLDOVER in the next clock. The loss count of the holdover unit runs in every
-state, so after a long search at low C/N0 the level can already be high when
-VERIFY succeeds.
+The holdover unit counts loss and recovery only while a loop or the holdover
+unit owns the NCO (FLL, PLL and HOLDOVER), and it clears both counts on the
+``seed`` pulse of an entry to FLL from VERIFY. A newly verified line therefore
+starts with ``low``, ``loss`` and ``recovered`` low, whatever the C/N0 was
+during the search. A loss that is reported in the first clock of FLL after a
+return from PLL or a recovery from HOLDOVER still sends the sequencer to
+HOLDOVER in the next clock.
 
 The handover from FLL to PLL happens inside the tracking unit. The sequencer
 only changes the mode from ``TRK_FLL`` to ``TRK_PLL``, and the owner stays the
@@ -223,6 +226,18 @@ holdover load has left at the extrapolated frequency ramping at the held rate.
 A rejected candidate does not restart the unit, because the acquisition unit
 carries on with its sweep by itself. A stop (IDLE) and the move from VERIFY to
 FLL cancel the acquisition unit in the first clock of the new state.
+
+Clearing ``ENABLE`` ends every state in IDLE in the next clock, HOLDOVER and
+REACQUIRE included. In IDLE the host owns the NCO and the steering issues its
+rate-zero write, so the NCO stays at the frequency it had. The tracking mode
+is ``TRK_OFF`` and the holdover unit sees ``hold`` low, so neither the loop
+nor the holdover unit writes the NCO again, even a holdover load whose
+computation had started. The top level restarts the measurement unit in the
+first clock of IDLE, which drops the measurement interval in progress, so no
+measurement record holds samples from before the stop. An interval whose last
+set came before the stop is still recorded. The assertions
+``idle_releases_nco_a``, ``idle_no_loop_write_a`` and
+``idle_drops_interval_a`` in ``mbt_top`` check this.
 
 The tracking mode follows the state as in the table. ``track_ctrl.load``
 pulses in the first clock of every change of NCO owner to tracking or
@@ -246,8 +261,11 @@ The sequencer drives three signals of the holdover unit:
      - One-clock pulse in the first clock of FLL when FLL was entered from
        VERIFY, so the estimates of a new carrier start from the verified line
    * - ``locked``
-     - High in PLL while the tracking unit reports ``pll_locked``. Only
-       intervals spent wholly under it can correct the estimates.
+     - High in PLL once ``pll_locked`` has held for ``LOCK_DWELL`` tracking
+       updates (the same dwell that clears the recovery count), and low from
+       the clock in which ``pll_locked`` falls. Only C/N0 intervals spent
+       wholly under it can correct the estimates, so the FLL pull-in and the
+       handover transient never reach them.
 
 Recovery budget and bounds
 --------------------------

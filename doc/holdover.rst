@@ -159,14 +159,13 @@ fresh       1 bit                           f and r_out still come from the seed
 seeded      1 bit                           a seed has been taken since reset
 ==========  ==============================  ==================================================
 
-On every tick the unit adds ``nco_status_i.freq`` and ``nco_status_i.rate``
-into two accumulators and ANDs ``locked_i`` into a lock flag. At the end of
-the interval it forms the means and the midpoint time
+On every tick the unit adds ``nco_status_i.freq`` into an accumulator and
+ANDs ``locked_i`` into a lock flag. At the end of the interval it forms the
+mean and the midpoint time
 
 .. code-block:: text
 
    z     = Fsum >>> I                  mean NCO frequency, freq_t
-   rbar  = Rsum >>> I                  mean NCO rate, rate_t
    Ts    = loop_decim << I             ADC samples per interval, must be < 2^32
    t_mid = tau_last - ((Ts - loop_decim) >> 1)     modulo 2^48
 
@@ -178,9 +177,22 @@ the same for every value the unit takes, so it cancels except in the load
 
 The interval qualifies when ``locked_i`` was high on every tick of it, its
 C/N0 result has ``cn0 >= qualify_thresh`` and ``no_signal = 0``, and
-``seeded`` is set. The sequencer drives ``locked_i`` high in PLL state while
-the tracking unit reports ``pll_locked``. Then, with all sums exact and every
-result limited to its format (``sat`` pulses when a limit is hit):
+``seeded`` is set. The sequencer drives ``locked_i`` high in PLL state once
+the tracking unit has reported ``pll_locked`` for ``LOCK_DWELL`` consecutive
+tracking updates, and low again as soon as the lock falls (see
+:doc:`control`). Nothing from the FLL pull-in or the handover transient can
+therefore reach the tracker.
+
+The first qualifying interval after a seed sets the rate from the loop, not
+from the NCO. With the third-order loop (``pll_third_order``) it takes ``r1``,
+the ``loop_rate`` of the tracking status that came with the last
+``loop_rate_valid`` pulse at or before the interval's last tick. That is the
+loop's own filtered rate state, which the NCO rate word only follows in steps.
+With the second-order loop, whose rate state does not track, it keeps the
+seeded rate, so ``r1 = r_out``.
+
+Then, with all sums exact and every result limited to its format (``sat``
+pulses when a limit is hit):
 
 .. code-block:: text
 
@@ -189,21 +201,33 @@ result limited to its format (``sat`` pulses when a limit is hit):
    else:
        fp = f + v
    if qualifies and fresh:                    first qualifying interval after a seed
-       f = z
-       v = rbar * Ts
+       fn = z
+       v  = r1 * Ts
        fresh = 0
    else if qualifies:
-       e = z - fp
-       f = fp + (e >>> alpha_shift)
-       v = v  + (e >>> beta_shift)
+       e  = z - fp
+       fn = fp + (e >>> alpha_shift)
+       v  = v  + (e >>> beta_shift)
    else:
-       f = fp
+       fn = fp
+   f = fn limited to [limit_lo, limit_hi]
    t_ref = t_mid
-   if not fresh:
+   if fn was outside [limit_lo, limit_hi]:
+       v = 0, r_out = 0
+   else if not fresh:
        r_out = convert(v)
 
 Every interval predicts, so t_ref never falls more than one interval behind,
-and only a qualifying interval corrects. This is an alpha-beta tracker with
+and only a qualifying interval corrects.
+
+The tracking limits (``FMIN`` and ``FMAX``, ``limit_lo_i`` and
+``limit_hi_i``) bound the held frequency as they bound the loop. When the new
+f would leave them, f stops at the limit and the rate estimate is cleared, as
+the loop clears its rate state and the NCO its rate at the same limits. Every
+later prediction then stays at the limit until a qualifying interval pulls f
+back inside. A limit hit also pulses ``sat``. For example, with
+``FMAX`` at 200 MHz and a held ramp of +5 kHz/s that reaches it, f stays at
+200 MHz and ``r_out`` reads zero from the end of that interval. This is an alpha-beta tracker with
 ``alpha = 2^-alpha_shift`` and ``beta = 2^-beta_shift``. It follows a constant
 Doppler rate with no steady error, where a plain average of the NCO frequency
 would lag a 5 kHz/s ramp by the ramp times half the averaging time.
@@ -240,14 +264,21 @@ at or after the pulse the unit takes ``f = nco_status_i.freq``, ``r_out = nco_st
 of the current interval is cleared, so the interval that holds the seed never
 qualifies. Until the first qualifying interval the estimate is extrapolated
 from the seed at the seed's rate. That interval then loads the measured mean
-frequency and rate instead of correcting, so a new carrier never inherits the
-estimates of an earlier one. A seed that arrives while an interval is being
+frequency and the rate ``r1`` instead of correcting, so a new carrier never
+inherits the estimates of an earlier one. A seed that arrives while an interval is being
 processed is applied after it, in tick order.
 
 Loss, recovery and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every C/N0 result updates two counts, each held at 255:
+The two counts below move only on a C/N0 result whose ``valid`` comes while
+a loop or the holdover unit owns the NCO (``owner_i`` is ``OWNER_TRACK`` or
+``OWNER_HOLDOVER``, so the states FLL, PLL and HOLDOVER). A result in any
+other state leaves them as they are. Both counts clear on ``seed_i``, which
+marks the entry to FLL from VERIFY, and the clear wins over a result in the
+same clock. A loss left from a long search at low C/N0 can therefore never
+send a newly verified carrier to HOLDOVER. Each result that counts updates
+them as follows, each held at 255:
 
 * ``below`` counts consecutive intervals with ``cn0 < loss_thresh`` or
   ``no_signal``, and clears on any other.
@@ -274,14 +305,18 @@ clocks after that tick,
    f_load = f + r_out * (tau + LOAD_LEAD - t_ref)
    nco_cmd_o: valid, NCO_LOAD, freq_en, rate_en, freq = f_load, rate = r_out
 
-where tau is the label of that tick. ``HOLD_LATENCY`` is 28 clocks and
-``LOAD_LEAD`` is 35 samples, which is ``HOLD_LATENCY`` plus 2
+where tau is the label of that tick. ``f_load`` is limited to
+``[limit_lo, limit_hi]``, and when it was outside, the write carries a rate
+of zero instead of ``r_out``, so the NCO stops at the limit. The load leaves
+the estimates as they are, and the next interval's prediction reaches the
+limit by itself. ``HOLD_LATENCY`` is 29 clocks and
+``LOAD_LEAD`` is 36 samples, which is ``HOLD_LATENCY`` plus 2
 clocks of steering, 1 clock for the write to reach the NCO's next sample and
 4 samples for the status delay, so the written frequency is the estimate for
 the first sample that steps with it. The NCO then ramps at ``r_out`` with
-the loop filter frozen (``TRK_HOLD``). The steering clamps the written
-frequency to the tracking limits. ``status_o.loaded`` is high from the write
-until ``hold_i`` falls. Exactly one load is issued per rise of ``hold_i``. The
+the loop filter frozen (``TRK_HOLD``). ``status_o.loaded`` is high from the write
+until ``hold_i`` falls. Exactly one load is issued per rise of ``hold_i``,
+and none once ``hold_i`` has fallen, even if its computation had started. The
 tracker keeps predicting through the fade, so the estimate and the open-loop
 NCO stay together. Processing an interval takes at most ``PROCESS_CLOCKS``
 (400) clocks, so the load is taken within one loop sample plus that.
@@ -331,19 +366,31 @@ cn0_o           out    cn0_status_t     ticks and results
 
 ``mbt_holdover``:
 
-==============  =====  ===================  ====================================
-Port            Dir    Type                 Notes
-==============  =====  ===================  ====================================
-clk_i, rst_ni   in     logic
-cfg_i           in     holdover_cfg_t       live
-cn0_i           in     cn0_status_t         from ``mbt_cn0_est``
-nco_status_i    in     nco_status_t         freq and rate, taken on ticks
-locked_i        in     logic                level, PLL state and ``pll_locked``
-seed_i          in     logic                pulse, VERIFY succeeded
-hold_i          in     logic                level, sequencer in HOLDOVER
-nco_cmd_o       out    nco_cmd_t            one load per HOLDOVER visit
-status_o        out    holdover_status_t    levels, ``updated`` and ``sat`` pulses
-==============  =====  ===================  ====================================
+==================  =====  ===================  ====================================
+Port                Dir    Type                 Notes
+==================  =====  ===================  ====================================
+clk_i, rst_ni       in     logic
+cfg_i               in     holdover_cfg_t       live
+limit_lo_i          in     freq_t               tracking limit ``FMIN``, live
+limit_hi_i          in     freq_t               tracking limit ``FMAX``, live
+third_order_i       in     logic                ``pll_third_order``, live
+cn0_i               in     cn0_status_t         from ``mbt_cn0_est``
+nco_status_i        in     nco_status_t         freq and rate, taken on ticks
+loop_rate_i         in     rate_t               ``track_status_t.loop_rate``
+loop_rate_valid_i   in     logic                pulse, ``track_status_t.loop_rate_valid``
+owner_i             in     nco_owner_e          NCO owner of the sequencer state
+locked_i            in     logic                level, PLL lock held for the dwell
+seed_i              in     logic                pulse, first clock of FLL after VERIFY
+hold_i              in     logic                level, sequencer in HOLDOVER
+nco_cmd_o           out    nco_cmd_t            one load per HOLDOVER visit
+status_o            out    holdover_status_t    levels, ``updated`` and ``sat`` pulses
+==================  =====  ===================  ====================================
+
+The unit is split in two. ``mbt_holdover_sums`` keeps the sample labels, the
+frequency sum, the lock flag and the loop rate, and hands a snapshot of each
+interval to ``mbt_holdover_tracker``, which runs the arithmetic above and the
+NCO load. ``mbt_holdover`` itself holds the C/N0 counts, the seed and the
+load arming.
 
 ``holdover_status_t`` carries ``low``, ``loss``, ``recovered``, ``timeout``,
 ``loaded``, ``seeded``, ``fresh``, ``updated`` (pulse at the end of each
@@ -359,7 +406,7 @@ HOLDOVER and REACQUIRE join the states of :doc:`control`. The new inputs of
 ``recovered``, ``timeout`` and ``loaded`` of ``mbt_holdover``. Its new outputs
 are ``hold`` (state is HOLDOVER), ``seed`` (pulse in the first clock of FLL
 when it was entered from VERIFY) and ``locked`` (state is PLL and
-``pll_locked``), and one new setting, ``REACQ_LIMIT`` (8 bits, failed narrow
+``pll_locked`` has held for ``LOCK_DWELL`` updates), and one new setting, ``REACQ_LIMIT`` (8 bits, failed narrow
 searches before SEARCH).
 
 =========  =============  ==========  ==========  ======  =====================================================
@@ -466,6 +513,47 @@ interval mean has ``sz = sqrt(2) 0.056 / (2 pi Ti)``, which is 0.06 Hz for
 Ti = 0.2 s, so the same bound applies. A change of Doppler rate during the fade
 is not predictable, and a jerk J adds ``J (t - t_ref)^2 / 2``.
 
+Held rate after lock
+--------------------
+
+The rate that a fade holds is ``r_out``, so its error right after lock
+matters most. Let the first qualifying interval be number 0, with the true
+rate rho (Hz/s) and the true frequency x_n at the midpoint of interval n.
+Write the errors in frequency units per interval, ``ef_n = f_n - x_n`` and
+``ev_n = v_n - rho Ti``. Interval 0 loads ``ef_0 = w_0`` and
+``ev_0 = (r1 - rho) Ti``, where w_n is the error of the mean z_n. Every
+later qualifying interval gives
+
+.. code-block:: text
+
+   [ef_n+1, ev_n+1] = A [ef_n, ev_n] + [alpha, beta] w_n+1
+   A = | 1 - alpha   1 - alpha |
+       | -beta       1 - beta  |
+
+so ``ev_n = A^n[1,0] ef_0 + A^n[1,1] ev_0`` plus the filtered noise of
+w_1 to w_n. The eigenvalues of A have magnitude ``sqrt(1 - alpha)``, so the
+start errors decay, and the largest ``|A^n[1,1]|`` is 1 (n = 0). With
+``G = max |A^n[1,0]|`` over n, which is 0.0834 for alpha = 1/4 and
+beta = 1/32 and 0.174 for alpha = 1/2 and beta = 1/8, the held rate after any
+number of qualifying intervals obeys
+
+``|r_out - rho| <= |r1 - rho| + 4 (G sz / Ti + sr) + 0.0195 Hz/s``
+
+with sz and sr as in the section above and the last term the rounding of
+``convert``. The first term is the error of the loop's rate state at the end
+of interval 0 with the third-order loop, and the error of the seeded rate
+with the second-order loop, which the tracker then removes with the decay
+of A (about 0.87 per interval for alpha = 1/4). No interval mean of the NCO
+rate word enters, so a short interval no longer passes the rate steps of a
+single loop update to the estimate.
+
+Example at 1 MSPS with 1.024 ms intervals (I = 10), alpha = 1/4,
+beta = 1/32, a 10 Hz third-order loop at 70 dB-Hz: the phase noise is
+0.001 rad, ``sz = sqrt(2) 0.001 / (2 pi Ti) = 0.22 Hz``, so
+``G sz / Ti = 17.9 Hz/s`` and ``sr = 10.2 Hz/s``, and the held rate is within
+``|r1 - rho| + 112 Hz/s``. At 5 kSPS with I = 10 and the numbers of the
+section above the same sum is ``|r1 - rho| + 0.18 Hz/s``.
+
 Verification
 ------------
 
@@ -492,7 +580,7 @@ drift_beyond           rate change of 400 Hz/s during a 3 s fade: recovery never
 scintillation          C/N0 crossing both thresholds every few intervals: loss, recovery and
                        qualification exactly as the model
 verify_seed            a second carrier seeded after a first one: the first qualifying interval
-                       loads its measured frequency and rate
+                       loads its measured frequency and the rate r1
 =====================  =========================================================================
 
 Results of ``make test-holdover``:
@@ -520,4 +608,8 @@ Assertions
   and every result exactly ``CN0_LATENCY`` clocks after its last tick.
 * ``mbt_holdover``: an interval never ends while the previous one is still
   being processed, at most one load per ``hold_i`` rise and only while
-  ``hold_i`` is high, ``Ts < 2^32``, and a limited estimate raises ``sat``.
+  ``hold_i`` is high, ``Ts < 2^32``, a limited estimate raises ``sat``, the
+  loss and recovery counts hold outside FLL, PLL and HOLDOVER and are zero
+  after a seed, every written frequency lies within the tracking limits, a
+  load at a limit carries a zero rate, and a frequency estimate that reached a
+  limit leaves the rate at zero.

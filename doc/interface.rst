@@ -297,11 +297,14 @@ bits that the holdover unit's rate conversion uses. For example, at 1 MSPS
 (120,000) at most 15. ``OUTPUT_RATE`` at 1 MSPS allows ``DUMP_LENGTH`` from
 1,000 (1 kHz) to 1,000,000 (1 Hz).
 
-The checks take two clocks after a shadow write, and a COMMIT or a read of
-``SHADOW_CHECK`` always comes later than that, so both reflect every write
-whose access clock came before them. The product of ``OUTPUT_RATE`` is
-started in the access clock of the write itself, so it meets the same
-timing.
+The checks run as a pipeline of three clocks that starts in the access clock
+of each shadow write, so their result is ready in the third clock after it.
+Access clocks are at least three clocks apart, so the host never sees the
+latency. A COMMIT or a read of ``SHADOW_CHECK`` reflects every write whose
+access clock came before its own, including a write in the transfer just
+before. The ``OUTPUT_RATE`` product takes all three clocks: R x D in the
+first, the partial products with N kept in carry-save form in the second, and
+the two bound compares in the third.
 
 Register map
 ------------
@@ -1250,8 +1253,9 @@ C/N0 and holdover
 ~~~~~~~~~~~~~~~~~
 
 Field formats are in :doc:`holdover`. Every field here is live class. The
-holdover unit also receives the ADC samples per loop sample, as the tracking
-unit does. The reset set suits 1 MSPS: 0.256 ms sub-blocks and intervals of
+holdover unit also receives the ADC samples per loop sample and the PLL order,
+as the tracking unit does, and the tracking limits ``FMIN`` and ``FMAX``, which
+bound the held frequency. The reset set suits 1 MSPS: 0.256 ms sub-blocks and intervals of
 2^15 loop samples (33 ms). An interval of 2^15 is the longest that passes the
 ``HOLDOVER`` check at every legal loop rate, so a COMMIT that only changes the
 loop rate is never refused because of the reset C/N0 settings.
@@ -1501,7 +1505,8 @@ Every field here is live class. The units of the waits are described in
      - 31:16
      - ``LOCK_DWELL``
      - 0400
-     - Lock time that clears the recovery budget, tracking updates
+     - Lock time that clears the recovery budget and after which C/N0
+       intervals can correct the holdover estimates, tracking updates
    * - 0x1F4
      - ``SEQ_RECOVERY``
      - 7:0
@@ -1576,3 +1581,25 @@ When requests meet
        boundary that applies it
      - Changes only the shadow set. The pending set is the one checked and
        accepted by the COMMIT.
+   * - COMMIT access clock equal to a loop update (the tracking unit's NCO
+       write)
+     - The update keeps the set it was computed with and its write passes to
+       the NCO. The live set of the COMMIT reaches the loop at the next
+       loop-sample boundary, so the first update that can use it is the one
+       of the first sum that ends after that boundary. A restart commit also
+       lets the write through, because the owner is still tracking in the
+       access clock and the clock after it, and the new search overwrites the
+       NCO once it starts.
+   * - COMMIT access clock equal to a record dump (the last set of a
+       measurement interval, ``DUMP_DELAY`` clocks earlier, has been summed)
+     - The interval is complete, so its record is built and sent with the
+       channel mask and length it started with. A new ``DUMP_LENGTH`` applies
+       from the interval that starts with the next loop sample. A restart
+       commit drops nothing here, and the next interval starts with the first
+       set after the flush.
+   * - ``ENABLE`` cleared in HOLDOVER or REACQUIRE
+     - The sequencer is in IDLE from the second clock after the access clock.
+       The host owns the NCO from then on, which keeps its frequency with zero rate. A
+       holdover load not yet written is never written, the loop writes
+       nothing, and the measurement interval in progress is dropped, so no
+       measurement record holds samples from before the stop.
