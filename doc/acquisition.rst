@@ -19,8 +19,12 @@ not used.
 The unit is ``mbt_acq`` (``rtl/acq/``). It contains the FFT engine
 (``mbt_fft``), the power accumulator (``mbt_spectrum_accum``), the on-the-fly
 peak search (``mbt_peak_search``), the threshold and interpolation arithmetic
-(``mbt_freq_interp``) and the sweep control. The shared iterative divider
-``mbt_divider`` sits in ``rtl/common/``.
+(``mbt_freq_interp``) and the sweep control. The sweep control keeps its
+state machine in ``mbt_acq`` and has three helpers: the step and sideband
+order with the plan of the next move (``mbt_acq_plan``), the exclusion list
+(``mbt_acq_exclusion``), and the offset product and status frequency sum
+(``mbt_acq_freq``). The shared iterative divider ``mbt_divider`` sits in
+``rtl/common/``.
 
 Ports
 -----
@@ -384,24 +388,115 @@ the line. Thresholds must be set well below that.
 Fractional bin
 --------------
 
-A verified peak is refined by the weighted mean of its window, computed with
-``mbt_divider``::
+A verified peak is refined to 1/64 bin by the weighted mean of its window,
+after the noise floor has been taken out of every window bin. Without that
+step the floor adds the same power to all 2M+1 bins and pulls the mean
+towards the centre bin. At 10 dB per bin that is enough to push a line that
+sits more than a bin from the centre outside half a bin.
 
-    num = sum of i S_{c+i},  den = W_c,  i = -M .. M
+The floor is the noise density ``rho`` of Thresholds, now formed with
+``mbt_divider``. Each window bin loses it and is limited at zero::
+
+    N = I - W_c,  K = inband_hi - inband_lo + 1 - (2M + 1)
+
+    rho = floor(N / K)
+
+    t_i = max(0, S_{c+i} - rho),  i = -M .. M
+
+``N`` is at most 46 bits (1,024 bins of 36 bits), ``K`` is at least 1 by the
+host rules in Configuration, and ``rho`` and every ``t_i`` are unsigned. The
+weighted mean of the ``t_i`` is then taken exactly as the plain one was::
+
+    num = sum of i t_i,  den = sum of t_i,  i = -M .. M
 
     sh = max(0, bitlen(den) - 20),  a = floor(128 |num| / 2^sh),
     b = floor(den / 2^sh)
 
     frac = sign(num) floor((floor(a / b) + 1) / 2)
 
-``frac`` is in 1/64 bin (at most 64M in magnitude) and is 0 when ``den`` is 0
-or M is 0. With M = 0 there is no interpolation at all, and a carrier between
-two bins is reported up to half a bin off before any verification error, so
-the half-bin detection target needs M of 1 or more. The line offset from the
-NCO is ``q = 64 (c - 512) + frac`` in 1/64 bin, that is
-``q x bin_freq x 2^10`` in ``freq_t`` units. The weighted
-mean is biased towards the peak bin for a carrier between bins (0.42 bin for a
-true 0.5 with M = 1), which the half-bin target allows.
+``num`` is signed and fits in 41 bits, ``den`` in 39 bits, and ``a`` in 29
+bits. ``frac`` is in 1/64 bin (at most 64M in magnitude) and is 0 when
+``den`` is 0 (every window bin at or below the floor) or M is 0. With M = 0
+there is no interpolation at all, and a carrier between two bins is reported
+up to half a bin off before any verification error, so the half-bin
+detection target needs M of 1 or more. The line offset from the NCO is
+``q = 64 (c - 512) + frac`` in 1/64 bin, that is ``q x bin_freq x 2^10`` in
+``freq_t`` units. Only a verification computes ``frac``, so a sweep step
+costs no more than before.
+
+For example, with M = 1, K = 797, ``I - W_c = 7,970,000`` and the window
+``S = (1,200, 30,000, 14,000)``, the floor is ``rho = 10,000`` and
+``t = (0, 20,000, 4,000)``. Then ``num = 4,000``, ``den = 24,000``,
+``sh = 0``, ``a = 512,000``, ``b = 24,000``, ``floor(a / b) = 21`` and
+``frac = 11``, that is +0.17 bin. The plain mean of the same window gives
++0.28 bin, and its ``c - 1`` bin would count with a weight of 1,200 where the
+line puts nothing.
+
+Why the subtraction is needed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let the line carry ``A`` times the noise power of one bin (``A`` = 10.24, or
+10.1 dB, for 40 dB-Hz at a 1 MSPS loop rate, and 81.9 at 125 kSPS) and sit
+``delta`` bins from the window centre. Without a window function its share
+of bin ``c + i`` is ``g(i - delta)``, the Dirichlet kernel, close to
+``sinc^2``. Averaged over N spectra each bin has the mean
+``rho (A g_i + 1)`` and the variance ``rho^2 (1 + 2 A g_i) / N``. To first
+order the plain mean and the noise-subtracted mean expect
+
+::
+
+    f_plain = sum(i A g_i) / (A sum(g_i) + 2M + 1)
+
+    f_sub = sum(i g_i) / sum(g_i)
+
+and both have the variance ``sum((i - f)^2 (1 + 2 A g_i) / N) / D^2``,
+with ``D = A sum(g_i) + 2M + 1`` for the plain mean and ``D = A sum(g_i)``
+for the subtracted one. The floor shrinks the plain mean by the factor
+``A sum(g_i) / (A sum(g_i) + 2M + 1)``, which the subtraction removes. What
+is left is the bias of a three-bin power mean on the ``sinc^2`` shape, and
+that is small wherever it matters. The clamp only touches bins that hold
+almost no line power, and it is left out of these figures.
+
+The window centre is the largest 2M+1 sum, not the largest bin. With a line
+on a bin centre the three windows that contain it differ only by noise in
+their outer bins, so the centre is often one bin off the line, and after the
+move onto a candidate the line can sit up to 1.5 bins from bin 512.
+For M = 1, bias and standard deviation in bins are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``delta``
+     - Plain, A = 10.24, N = 8
+     - Subtracted, A = 10.24, N = 8
+     - Plain, A = 81.9, N = 1
+     - Subtracted, A = 81.9, N = 1
+   * - 0
+     - 0, 0.038
+     - 0, 0.049
+     - 0, 0.017
+     - 0, 0.017
+   * - 0.5
+     - -0.186, 0.088
+     - -0.079, 0.119
+     - -0.096, 0.098
+     - -0.079, 0.102
+   * - 1.0
+     - -0.227, 0.059
+     - 0, 0.077
+     - -0.035, 0.026
+     - 0, 0.027
+   * - 1.2
+     - -0.477, 0.068
+     - -0.243, 0.092
+     - -0.280, 0.047
+     - -0.243, 0.049
+
+At 1 MSPS with 8 spectra a line 1.2 bins from the centre is reported within
+half a bin only about 60% of the time with the plain mean, and with a margin of
+2.8 standard deviations with the subtracted one. At 125 kSPS the floor is
+19 dB down and both means pass with room. The subtraction costs a little
+variance near the centre, where there is plenty of margin.
 
 Sweep
 -----
@@ -582,8 +677,9 @@ Budgets
      - 5
    * - Decision (noise, three logs, metric)
      - 9
-   * - Fractional bin (weighted sum, scaling, divider)
-     - about 55
+   * - Fractional bin (noise density divide, subtraction, weighted sums,
+       scaling, divide)
+     - about 145
    * - Planning the next sweep or sideband step
      - 4, plus 4 for every sideband step skipped outside the span
    * - Offset product for an NCO write
@@ -606,5 +702,5 @@ low. The quotient (``DIVIDEND_W`` bits) and remainder are valid when
 ``ceil((DIVISOR_W + 1) / 24)`` clocks, because the trial subtraction is split
 into 24-bit chunks, so a divide takes that times ``DIVIDEND_W`` clocks plus
 one. A divisor of 0 gives a quotient of all ones and the dividend as the
-remainder. The acquisition unit uses 29-bit dividends and 20-bit divisors (30
-clocks).
+remainder. The acquisition unit uses 46-bit dividends and 20-bit divisors (47
+clocks), once for the noise density and once for the fraction.
