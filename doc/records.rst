@@ -14,7 +14,8 @@ The unit has four parts:
   contents, and writes each record beat by beat.
 * ``mbt_record_fifo`` holds the beats in a single-port RAM behind
   ``mbt_ram_sp`` and admits only whole records.
-* ``mbt_axis_tx`` reads the FIFO ahead and drives the stream.
+* ``mbt_axis_tx`` reads the FIFO ahead into a prefetch buffer and drives the
+  stream from a register.
 
 Records
 -------
@@ -27,26 +28,26 @@ Fields are unsigned unless the table says signed, and reserved bits are zero.
 Header (beat 0)
 ~~~~~~~~~~~~~~~
 
-======  ============  ==============================================================
-Bits    Field         Value
-======  ============  ==============================================================
-63:60   ``TYPE``      ``record_type_e``: 1 measurement, 2 event, 3 status
-59:56   ``BEATS``     number of beats in the record, header included (3 to 6)
-55:40   ``SEQUENCE``  sequence number, 0 for the first record after reset, one
-                      more for every admitted record, wrapping at 2^16
+======  ==============  ==============================================================
+Bits    Field           Value
+======  ==============  ==============================================================
+63:60   ``TYPE``        ``record_type_e``: 1 measurement, 2 event, 3 status
+59:56   ``BEATS``       number of beats in the record, header included (3 to 6)
+55:40   ``SEQUENCE``    sequence number, 0 for the first record after reset, one
+                        more for every admitted record, wrapping at 2^16
 39:35   reserved
-34:32   ``STATE``     sequencer state (``seq_state_e``) in the trigger clock
+34:32   ``STATE``       sequencer state (``seq_state_e``) in the trigger clock
 31:27   reserved
-26      ``PPS_REJECT`` a PPS edge was rejected since the previous admitted record
-25      ``TIME_LATE`` measurement only: the time of the last set was not found
-                      and the time of the trigger clock was used (see Time of a
-                      record)
-24      ``MEAS_SAT``  measurement only: ``meas_result_t.sat``
-23:16   ``SAT``       measurement only: ``meas_result_t.flags`` (``sat_flags_t``,
-                      bit 16 is ``mixer``, bit 23 is ``agc``)
-15:0    ``DROPPED``   records dropped since the previous admitted record, held at
-                      65,535 when more
-======  ============  ==============================================================
+26      ``PPS_REJECT``  a PPS edge was rejected since the previous admitted record
+25      ``TIME_LATE``   measurement only: the time of the last set was not found
+                        and the time of the trigger clock was used (see Time of a
+                        record)
+24      ``MEAS_SAT``    measurement only: ``meas_result_t.sat``
+23:16   ``SAT``         measurement only: ``meas_result_t.flags`` (``sat_flags_t``,
+                        bit 16 is ``mixer``, bit 23 is ``agc``)
+15:0    ``DROPPED``     records dropped since the previous admitted record, held at
+                        65,535 when more
+======  ==============  ==============================================================
 
 Time (beat 1)
 ~~~~~~~~~~~~~
@@ -306,17 +307,27 @@ FIFO and throughput
 ~~~~~~~~~~~~~~~~~~~
 
 The FIFO holds ``DEPTH`` = 128 beats (a 128 x 64 RAM), and the transmitter
-holds two more. A record is admitted against the free beats of the RAM. The
-beats of a record become readable only when its last beat is written, so the
-stream never shows part of a record.
+holds three more: two in its prefetch buffer and one in the stream register.
+A record is admitted against the free beats of the RAM. The beats of a record
+become readable only when its last beat is written, so the stream never shows
+part of a record.
 
 The RAM has one port and makes one access per clock. The builder writes one
 beat per access and the transmitter reads one. When both want the RAM in the
 same clock, they take turns, so each gets at least every other clock. A record
-of n beats is written in at most 2n clocks. The transmitter reads ahead by one
-beat, so with no record being written the stream carries two beats in every
-three clocks. Measurement records come at most once per 600,000 clocks at the
-highest output rate, so the RAM is idle nearly all the time.
+of n beats is written in at most 2n clocks.
+
+The transmitter asks for a read whenever the beats in its prefetch buffer
+plus the read in flight are fewer than two. That count comes from registers
+only, so ``m_axis_tready_i`` never reaches the RAM enable. The stream register
+loads when it is empty or its beat is taken in the same clock, from the
+oldest beat of the buffer or, with the buffer empty, straight from the RAM
+read. With no record being written and ``m_axis_tready_i`` high, the stream
+therefore carries one beat in every clock, back to back across records.
+While a record is written the RAM is shared and the stream carries at least
+one beat every other clock. Measurement records come at most once per
+600,000 clocks at the highest output rate, so the RAM is idle nearly all the
+time.
 
 Latency
 ~~~~~~~
@@ -444,22 +455,22 @@ An admission request is never made while a record is still being written.
 
 ``mbt_record_fifo`` (parameter ``DEPTH``, a power of two, 128 by default):
 
-==================  =====  ====================  ================================================
-Port                Dir    Type                  Notes
-==================  =====  ====================  ================================================
-admit_req_i         in     logic                 from the builder
+==================  =====  ========================  ================================================
+Port                Dir    Type                      Notes
+==================  =====  ========================  ================================================
+admit_req_i         in     logic                     from the builder
 admit_beats_i       in     logic [3:0]
-admit_ok_o          out    logic                 ``admit_req_i`` and free beats >= beats
+admit_ok_o          out    logic                     ``admit_req_i`` and free beats >= beats
 wr_valid_i          in     logic
 wr_data_i           in     logic [63:0]
 wr_last_i           in     logic
-wr_ready_o          out    logic                 the RAM writes the beat in this clock
-rd_req_i            in     logic                 the transmitter has room for a beat
-rd_grant_o          out    logic                 the RAM reads the next beat in this clock
-rd_valid_o          out    logic                 the beat read in the clock before
-rd_data_o           out    logic [63:0]          valid with ``rd_valid_o`` only
-level_o             out    logic [$clog2(DEPTH):0]  admitted beats not yet read
-==================  =====  ====================  ================================================
+wr_ready_o          out    logic                     the RAM writes the beat in this clock
+rd_req_i            in     logic                     the transmitter has room for a beat
+rd_grant_o          out    logic                     the RAM reads the next beat in this clock
+rd_valid_o          out    logic                     the beat read in the clock before
+rd_data_o           out    logic [63:0]              valid with ``rd_valid_o`` only
+level_o             out    logic [$clog2(DEPTH):0]       admitted beats not yet read
+==================  =====  ========================  ================================================
 
 A read is granted only when a committed beat is waiting. Without a write
 request every read request with a beat waiting is granted, and without a
@@ -467,9 +478,12 @@ read every write is. When both come, the one that did not have the RAM last
 time both asked gets it.
 
 ``mbt_axis_tx``: ``rd_req_o``, ``rd_grant_i``, ``rd_valid_i``, ``rd_data_i``
-(the other side of the FIFO read port) and the four stream ports. It keeps two
-beats, asks for a read while the beats it holds plus the read in flight are
-fewer than two, and finds ``m_axis_tlast_o`` from ``BEATS`` in each header.
+(the other side of the FIFO read port) and the four stream ports. It has a
+two-beat prefetch buffer and the stream register, asks for a read while the
+buffered beats plus the read in flight are fewer than two (see FIFO and
+throughput), and finds ``m_axis_tlast_o`` from ``BEATS`` in each header as
+the beat arrives from the RAM. ``m_axis_tvalid_o``, ``m_axis_tdata_o`` and
+``m_axis_tlast_o`` come straight from registers.
 
 Assertions
 ----------
@@ -484,7 +498,9 @@ The concurrent assertions are:
   beats (``record_length_a``), and the beats read equal the beats written
   less those held (``beat_balance_a``).
 * ``mbt_axis_tx``: stream stability (``tvalid_hold_a``, ``tdata_stable_a``,
-  ``tlast_stable_a``), each packet's
+  ``tlast_stable_a``), the prefetch buffer never overfilled
+  (``buffer_bound_a``, ``no_push_when_full_a``), a read only with room for
+  its beat (``read_has_room_a``), each packet's
   ``SEQUENCE`` one more than the packet before (``sequence_order_a``),
   ``TLAST`` exactly on beat ``BEATS`` (``tlast_position_a``), and no
   ``TVALID`` in reset (``reset_quiet_a``).
