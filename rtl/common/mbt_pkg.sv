@@ -24,7 +24,7 @@ package mbt_pkg;
   localparam int unsigned FREQ_W = PHASE_W + FREQ_FRAC_W;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned PHASE_WORD_W = 24;
-  localparam int unsigned SINE_W = 19;  // signed sine unit output, 18-bit table
+  localparam int unsigned SINE_W = 22;  // signed sine unit output, 24-bit table
   localparam int unsigned SINE_ADDR_W = 9;
   localparam int unsigned MIX_W = 18;
 

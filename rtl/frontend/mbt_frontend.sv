@@ -24,7 +24,7 @@ module mbt_frontend
   // register (position 0) and to the comb start (position 8)
   localparam int unsigned SAMPLE_DELAY = 10;
   localparam int unsigned PHASE_DELAY = 6;
-  localparam int unsigned PHASE_IN_W = 22;
+  localparam int unsigned PHASE_IN_W = 24;
   localparam int unsigned FLUSH_DELAY = 15;
   localparam int unsigned TOKEN_DEPTH = 7;
   localparam int unsigned TAKE_DEPTH = 9;

@@ -178,7 +178,6 @@ module mbt_nco
   // ---------------------------------------------------------------------------
   logic [R0_W-1:0] rate_0_q;
   logic [R1_W-1:0] rate_1_q;
-  logic            rate_sign_2_q;
   logic            rate_carry_q;
   logic [  R0_W:0] rate_0_sum;
   logic [R0_W-1:0] rate_0_d;
@@ -197,37 +196,15 @@ module mbt_nco
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_0_q      <= '0;
-      rate_1_q      <= '0;
-      rate_sign_2_q <= 1'b0;
-      rate_carry_q  <= 1'b0;
+      rate_0_q     <= '0;
+      rate_1_q     <= '0;
+      rate_carry_q <= 1'b0;
     end else begin
-      rate_0_q      <= rate_0_d;
-      rate_1_q      <= rate_1_d;
-      rate_sign_2_q <= rate_1_q[R1_W-1];
-      rate_carry_q  <= rate_write & ~rate_load & rate_0_sum[R0_W];
+      rate_0_q     <= rate_0_d;
+      rate_1_q     <= rate_1_d;
+      rate_carry_q <= rate_write & ~rate_load & rate_0_sum[R0_W];
     end
   end
-
-  // Three-term add of a chunk: one full-adder level, then the halves of the
-  // carry-propagate add side by side with the upper half chosen by the carry
-  // out of the lower one
-  localparam int unsigned HALF_W = F2_W / 2;
-
-  function automatic logic [F2_W-1:0] add_split(logic [F2_W-1:0] a, logic [F2_W-1:0] b,
-                                                logic [F2_W-1:0] c);
-    logic [F2_W-1:0] sum;
-    logic [F2_W-1:0] carry;
-    logic [HALF_W:0] low;
-    logic [F2_W-HALF_W-1:0] high_plain;
-    logic [F2_W-HALF_W-1:0] high_carried;
-    sum = a ^ b ^ c;
-    carry = (a & b | a & c | b & c) << 1;
-    low = (HALF_W + 1)'(sum[HALF_W-1:0]) + (HALF_W + 1)'(carry[HALF_W-1:0]);
-    high_plain = sum[F2_W-1:HALF_W] + carry[F2_W-1:HALF_W];
-    high_carried = sum[F2_W-1:HALF_W] + carry[F2_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Frequency chunks
@@ -240,31 +217,27 @@ module mbt_nco
   logic [F0_W+1:0] freq_0_sum;
   logic [F1_W+1:0] freq_1_sum;
   logic [F2_W-1:0] freq_2_sum;
+  logic [F2_W-1:0] addend_2_q;
   logic [F0_W-1:0] step_0;
   logic [F1_W-1:0] step_1;
-  logic            step_down_2;
   logic [F0_W-1:0] offset_0;
   logic [F1_W-1:0] offset_1;
   logic [F2_W-1:0] offset_2;
 
   assign step_0 = valid_i ? rate_0_q : '0;
   assign step_1 = valid_pos_q[1] ? {{(F1_W - R1_W) {rate_1_q[R1_W-1]}}, rate_1_q} : '0;
-  assign step_down_2 = valid_pos_q[2] & rate_sign_2_q;
 
   assign offset_0 = freq_write & ~freq_load ? freq_value[F0_W-1:0] : '0;
   assign offset_1 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_q : '0;
-  assign offset_2 = freq_write_pos_q[2] & ~freq_load_pos_q[2] ? freq_value_2_q : '0;
+  assign offset_2 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_high_q : '0;
 
   assign freq_0_sum = {2'b0, freq_0_q} + {2'b0, step_0} + {2'b0, offset_0};
   assign freq_1_sum = {2'b0, freq_1_q} + {2'b0, step_1} + {2'b0, offset_1}
       + (F1_W + 2)'(freq_carry_1_q);
-  // The top chunk has no carry out, so its rate step (0 or -1) and the carry
-  // from below are merged into one small term first, and the three-term sum
-  // is resolved in two halves with the upper half formed for both carries.
-  logic signed [2:0] small_2;
-
-  assign small_2 = $signed({1'b0, freq_carry_2_q}) - 3'(step_down_2);
-  assign freq_2_sum = add_split(freq_2_q, offset_2, F2_W'(small_2));
+  // The top chunk's add write and its rate step (0 or -1, the sign of the
+  // rate) are known a clock ahead, so they are merged into one addend then.
+  // Only the carry from the middle chunk is left for the chunk's own clock.
+  assign freq_2_sum = freq_2_q + addend_2_q + F2_W'(freq_carry_2_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,7 +246,10 @@ module mbt_nco
       freq_2_q       <= '0;
       freq_carry_1_q <= '0;
       freq_carry_2_q <= '0;
+      addend_2_q     <= '0;
     end else begin
+      addend_2_q <= offset_2 - F2_W'(valid_pos_q[1] & rate_1_q[R1_W-1]);
+
       if (freq_write & freq_load) begin
         freq_0_q       <= freq_value[F0_W-1:0];
         freq_carry_1_q <= '0;
@@ -301,22 +277,25 @@ module mbt_nco
   // ---------------------------------------------------------------------------
   // Phase accumulator
   // ---------------------------------------------------------------------------
-  logic [ACC_W-1:0] acc_0_q;
-  logic [ACC_W-1:0] acc_1_q;
-  logic             acc_carry_q;
-  logic [  ACC_W:0] acc_0_sum;
+  logic        [ACC_W-1:0] acc_0_q;
+  logic        [ACC_W-1:0] acc_1_q;
+  logic                    acc_carry_q;
+  logic        [  ACC_W:0] acc_0_sum;
+  phase_word_t             phase_word_q;
 
   assign acc_0_sum = {1'b0, acc_0_q} + {1'b0, valid_pos_q[1] ? freq_1_q : F1_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_0_q     <= '0;
-      acc_1_q     <= '0;
-      acc_carry_q <= 1'b0;
+      acc_0_q      <= '0;
+      acc_1_q      <= '0;
+      acc_carry_q  <= 1'b0;
+      phase_word_q <= '0;
     end else begin
-      acc_0_q     <= acc_0_sum[ACC_W-1:0];
-      acc_carry_q <= acc_0_sum[ACC_W];
-      acc_1_q     <= acc_1_q + (valid_pos_q[2] ? freq_2_q : F2_W'(0)) + ACC_W'(acc_carry_q);
+      acc_0_q      <= acc_0_sum[ACC_W-1:0];
+      acc_carry_q  <= acc_0_sum[ACC_W];
+      acc_1_q      <= acc_1_q + (valid_pos_q[2] ? freq_2_q : F2_W'(0)) + ACC_W'(acc_carry_q);
+      phase_word_q <= phase_word_i;
     end
   end
 
@@ -356,7 +335,7 @@ module mbt_nco
       rate_0_later_q <= rate_0_late_q;
       rate_1_late_q  <= rate_1_q;
       theta_valid_o  <= valid_pos_q[2];
-      theta_o        <= {acc_1_q + phase_word_i, acc_0_late_q};
+      theta_o        <= {acc_1_q + phase_word_q, acc_0_late_q};
     end
   end
 
@@ -455,7 +434,7 @@ module mbt_nco
       load_value_q <= '0;
     end else begin
       step_q <= freq_aligned[FREQ_W-1:F0_W];
-      word_q <= phase_word_i;
+      word_q <= phase_word_q;
       if (theta_valid_o) begin
         have_last_q  <= 1'b1;
         last_theta_q <= theta_o;

@@ -1,12 +1,12 @@
 // Cosine and negated sine of the NCO phase for the mixers.
 // A quarter-wave table sampled at interval midpoints gives sin and cos of the
-// interval centre, and an 11-bit residual corrects both to first order with
-// sin(a+d) = sin a + d cos a and cos(a+d) = cos a - d sin a. The quadrant is
-// folded in at the end, after the correction.
+// interval centre with three guard bits, and a 13-bit residual corrects both
+// to first order. The exact correction product is added to the table entry and
+// the sum is rounded once. The quadrant is folded in after the rounding.
 module mbt_sincos
   import mbt_pkg::*;
 #(
-    parameter int unsigned RESIDUAL_W = 11,
+    parameter int unsigned RESIDUAL_W = 13,
     parameter int unsigned PHASE_IN_W = 2 + SINE_ADDR_W + RESIDUAL_W,
     parameter int unsigned COPIES = 1
 ) (
@@ -21,29 +21,35 @@ module mbt_sincos
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned TABLE_W = SINE_W - 1;
-  localparam int unsigned SCALED_W = 23;
-  localparam int unsigned DELTA_W = 13;
-  localparam int unsigned PRODUCT_W = DELTA_W + TABLE_W + 1;
-  localparam int unsigned CUT = 21;
-  localparam int unsigned STEP_W = PRODUCT_W - CUT;
+  localparam int unsigned GUARD_W = 3;
+  localparam int unsigned TABLE_W = SINE_W - 1 + GUARD_W;
+  localparam int unsigned DELTA_W = 16;
+  localparam int unsigned FRACTION_W = 24;
+  localparam int unsigned PRODUCT_W = TABLE_W + 1 + DELTA_W;
+  localparam int unsigned STEP_W = PRODUCT_W - FRACTION_W;
+  localparam int unsigned TRIPLE_W = RESIDUAL_W + 2;
+  localparam int unsigned PARTIAL_W = RESIDUAL_W + 8;
+  localparam int unsigned ANGLE_SHIFT = RESIDUAL_W - 4;
+  localparam logic signed [SINE_W-1:0] FIRST_MAX = SINE_W'(2 ** (SINE_W - 1) - 16);
 
   typedef logic [TABLE_W-1:0] entry_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic [STEP_W-1:0] step_t;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: table and residual scaling
+  // Stage 1: table and residual partial products
   // ---------------------------------------------------------------------------
   logic        [            1:0] quadrant;
   logic        [SINE_ADDR_W-1:0] address;
   logic        [ RESIDUAL_W-1:0] residual;
-  logic signed [   SCALED_W-1:0] offset;
+  logic signed [ RESIDUAL_W-1:0] offset;
   entry_t                        sine_entry;
   entry_t                        cosine_entry;
 
   assign {quadrant, address, residual} = phase_i;
 
-  // Offset from the interval midpoint, -1024 .. 1023
-  assign offset = SCALED_W'($signed({~residual[RESIDUAL_W-1], residual[RESIDUAL_W-2:0]}));
+  // Offset from the interval midpoint, -4096 .. 4095
+  assign offset = {~residual[RESIDUAL_W-1], residual[RESIDUAL_W-2:0]};
 
   mbt_sine_table u_sine_table (
       .addr_i (address),
@@ -55,42 +61,56 @@ module mbt_sincos
       .value_o(cosine_entry)
   );
 
-  logic        [         5:0] valid_q;
-  logic        [         1:0] quadrant_q    [5];
-  entry_t                     sine_q        [4];
-  entry_t                     cosine_q      [4];
-  logic signed [SCALED_W-1:0] scaled_high_q;
-  logic signed [SCALED_W-1:0] scaled_low_q;
+  // 3217 = 3 * 2^10 + 145 is pi * 2^10, so offset * 3217 splits into a
+  // product by 3 placed at bit 10 and a product by 145 with the rounding
+  // constant. Neither half has a carry into bit 10 of the other.
+  localparam logic signed [PARTIAL_W-1:0] ANGLE_ROUND = PARTIAL_W'(2 ** (ANGLE_SHIFT - 1));
 
-  // 3217 = 2^11 + 2^10 + 2^7 + 2^4 + 1 is pi * 2^10, so offset * 3217 / 2^10
-  // is the residual angle in units of 2^-21 rad.
+  logic        [          5:0] valid_q;
+  logic        [          1:0] quadrant_q[5];
+  entry_t                      sine_q    [4];
+  entry_t                      cosine_q  [4];
+  logic signed [ TRIPLE_W-1:0] triple_q;
+  logic signed [PARTIAL_W-1:0] partial_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scaled_high_q <= '0;
-      scaled_low_q  <= '0;
+      triple_q  <= '0;
+      partial_q <= '0;
     end else begin
-      scaled_high_q <= (offset <<< 11) + (offset <<< 10);
-      scaled_low_q  <= (offset <<< 7) + (offset <<< 4) + offset;
+      triple_q <= (TRIPLE_W'(offset) <<< 1) + TRIPLE_W'(offset);
+      partial_q <= (PARTIAL_W'(offset) <<< 7) + (PARTIAL_W'(offset) <<< 4) + PARTIAL_W'(offset)
+          + ANGLE_ROUND;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: residual angle
+  // Stage 2: residual angle and its negation, units of 2^-24 rad
   // ---------------------------------------------------------------------------
-  logic signed [DELTA_W-1:0] delta_q;
+  // The negation is formed from the inverted partials, -x = ~x + 1 for each,
+  // so it needs no adder after the angle.
+  delta_t angle_q;
+  delta_t angle_negated_q;
+  delta_t triple_scaled;
+  delta_t partial_scaled;
+
+  assign triple_scaled  = DELTA_W'(triple_q) <<< 1;
+  assign partial_scaled = DELTA_W'(partial_q >>> ANGLE_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_q <= '0;
+      angle_q         <= '0;
+      angle_negated_q <= '0;
     end else begin
-      delta_q <= DELTA_W'((scaled_high_q + scaled_low_q) >>> 10);
+      angle_q         <= triple_scaled + partial_scaled;
+      angle_negated_q <= ~triple_scaled + ~partial_scaled + DELTA_W'(2);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: products in carry-save form
+  // Stage 3: exact corrections in carry-save form
   // ---------------------------------------------------------------------------
-  // The sine takes delta * C and the cosine delta * S.
+  // The sine takes angle * C and the cosine -angle * S.
   logic [PRODUCT_W-1:0] sine_sum_q;
   logic [PRODUCT_W-1:0] sine_carry_q;
   logic [PRODUCT_W-1:0] cosine_sum_q;
@@ -104,7 +124,7 @@ module mbt_sincos
       .rst_ni  (rst_ni),
       .enable_i(1'b1),
       .a_i     ({1'b0, cosine_q[1]}),
-      .b_i     (delta_q),
+      .b_i     (angle_q),
       .sum_o   (sine_sum_q),
       .carry_o (sine_carry_q)
   );
@@ -117,71 +137,69 @@ module mbt_sincos
       .rst_ni  (rst_ni),
       .enable_i(1'b1),
       .a_i     ({1'b0, sine_q[1]}),
-      .b_i     (delta_q),
+      .b_i     (angle_negated_q),
       .sum_o   (cosine_sum_q),
       .carry_o (cosine_carry_q)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 4: corrections
+  // Stage 4: correction in table units
   // ---------------------------------------------------------------------------
-  // The rounded corrections of the formulas fold into single floors:
-  //   s1 = S + floor((delta * C + 2^20) / 2^21)
-  //   c1 = C + floor((-delta * S + 2^20 + 2^17 - 1) / 2^21)
-  // The words are added in two parts at bit 21. The upper part is the step
-  // without the carry from below, and the step is under 2^9 in magnitude, so
-  // it never wraps. The cosine negates its product as ~sum + ~carry + 2.
-  localparam logic [CUT-1:0] SINE_BIAS = CUT'(2 ** 20);
-  localparam logic [CUT-1:0] COSINE_BIAS = CUT'(2 ** 20 + 2 ** 17 + 1);
+  // The fraction bits only give a carry. The upper words are summed with the
+  // rounding constant 2^26, which is 4 in table units. The step is under 2^15
+  // in magnitude, so the wrap at STEP_W bits never matters.
+  localparam step_t ROUND_STEP = step_t'(2 ** (GUARD_W - 1));
 
-  logic [       1:0] sine_carry_in;
-  logic [       1:0] cosine_carry_in;
-  logic [STEP_W-1:0] sine_step_q;
-  logic [STEP_W-1:0] cosine_step_q;
-  logic [       1:0] sine_carry_in_q;
-  logic [       1:0] cosine_carry_in_q;
+  logic  [FRACTION_W:0] sine_fraction;
+  logic  [FRACTION_W:0] cosine_fraction;
+  step_t                sine_step_q;
+  step_t                cosine_step_q;
+  logic                 sine_carry_in_q;
+  logic                 cosine_carry_in_q;
 
-  assign sine_carry_in = 2'(((CUT + 2)'(sine_sum_q[CUT-1:0]) + (CUT + 2)'(sine_carry_q[CUT-1:0])
-      + (CUT + 2)'(SINE_BIAS)) >> CUT);
-  logic [PRODUCT_W-1:0] cosine_sum_inverted;
-  logic [PRODUCT_W-1:0] cosine_carry_inverted;
-
-  assign cosine_sum_inverted = ~cosine_sum_q;
-  assign cosine_carry_inverted = ~cosine_carry_q;
-  assign cosine_carry_in = 2'(((CUT + 2)'(cosine_sum_inverted[CUT-1:0])
-      + (CUT + 2)'(cosine_carry_inverted[CUT-1:0]) + (CUT + 2)'(COSINE_BIAS)) >> CUT);
+  assign sine_fraction = (FRACTION_W + 1)'(sine_sum_q[FRACTION_W-1:0])
+      + (FRACTION_W + 1)'(sine_carry_q[FRACTION_W-1:0]);
+  assign cosine_fraction = (FRACTION_W + 1)'(cosine_sum_q[FRACTION_W-1:0])
+      + (FRACTION_W + 1)'(cosine_carry_q[FRACTION_W-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sine_step_q       <= '0;
       cosine_step_q     <= '0;
-      sine_carry_in_q   <= '0;
-      cosine_carry_in_q <= '0;
+      sine_carry_in_q   <= 1'b0;
+      cosine_carry_in_q <= 1'b0;
     end else begin
-      sine_step_q <= sine_sum_q[PRODUCT_W-1:CUT] + sine_carry_q[PRODUCT_W-1:CUT];
-      cosine_step_q     <= cosine_sum_inverted[PRODUCT_W-1:CUT] + cosine_carry_inverted[PRODUCT_W-1:CUT];
-      sine_carry_in_q <= sine_carry_in;
-      cosine_carry_in_q <= cosine_carry_in;
+      sine_step_q       <= sine_sum_q[PRODUCT_W-1:FRACTION_W] + sine_carry_q[PRODUCT_W-1:FRACTION_W]
+          + ROUND_STEP;
+      cosine_step_q     <= cosine_sum_q[PRODUCT_W-1:FRACTION_W]
+          + cosine_carry_q[PRODUCT_W-1:FRACTION_W] + ROUND_STEP;
+      sine_carry_in_q <= sine_fraction[FRACTION_W];
+      cosine_carry_in_q <= cosine_fraction[FRACTION_W];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: corrected first-quadrant values
+  // Stage 5: single rounding to the first-quadrant values
   // ---------------------------------------------------------------------------
+  // The exact sum lies in 0 .. 2^24 - 1, so a 24-bit add is enough and the
+  // guard bits are dropped from it.
+  entry_t                   sine_total;
+  entry_t                   cosine_total;
   logic signed [SINE_W-1:0] sine_first_q;
   logic signed [SINE_W-1:0] cosine_first_q;
+
+  assign sine_total = sine_q[3] + TABLE_W'($signed(sine_step_q)) + TABLE_W'(sine_carry_in_q);
+  assign cosine_total = cosine_q[3] + TABLE_W'($signed(
+      cosine_step_q
+  )) + TABLE_W'(cosine_carry_in_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sine_first_q   <= '0;
       cosine_first_q <= '0;
     end else begin
-      sine_first_q <= SINE_W'({1'b0, sine_q[3]}) + SINE_W'($signed(
-          sine_step_q
-      )) + SINE_W'(sine_carry_in_q);
-      cosine_first_q <= SINE_W'({1'b0, cosine_q[3]}) + SINE_W'($signed(
-          cosine_step_q
-      )) + SINE_W'(cosine_carry_in_q);
+      sine_first_q   <= SINE_W'(sine_total >> GUARD_W);
+      cosine_first_q <= SINE_W'(cosine_total >> GUARD_W);
     end
   end
 
@@ -258,7 +276,10 @@ module mbt_sincos
 
   assign valid_o = valid_q[5];
 
-  `MBT_ASSERT(first_quadrant_range_a,
-              valid_q[4] |-> !sine_first_q[SINE_W-1] && !cosine_first_q[SINE_W-1], clk_i, rst_ni)
+  `MBT_ASSERT(
+      first_quadrant_range_a,
+      valid_q[4] |-> !sine_first_q[SINE_W-1] && !cosine_first_q[SINE_W-1] && sine_first_q <= FIRST_MAX && cosine_first_q <= FIRST_MAX,
+      clk_i, rst_ni)
+  `MBT_ASSERT(angle_negated_a, valid_q[1] |-> angle_negated_q == -angle_q, clk_i, rst_ni)
 
 endmodule
