@@ -1,8 +1,9 @@
 // Decision arithmetic after a peak search. It forms the noise power, takes
 // log2 of the window power, the noise power and the noise bin count to give the
-// window-to-noise-density metric without a divide, and for a verification it
-// computes the weighted mean of the window to 1/64 bin with the shared divider.
-// Wide sums go through one 24-bit chunked adder, two clocks per add.
+// window-to-noise-density metric without a divide. For a verification it also
+// divides out the noise density, takes it off every window bin (limited at
+// zero) and computes the weighted mean of what is left to 1/64 bin. Wide sums
+// go through one 24-bit chunked adder, two clocks per add.
 module mbt_freq_interp #(
     localparam int unsigned POWER_W = 36,
     localparam int unsigned WINDOW_W = 40,
@@ -33,15 +34,18 @@ module mbt_freq_interp #(
   localparam int unsigned CHUNK_W = 24;
   localparam int unsigned POS_W = 6;
   localparam int unsigned LOG_W = 16;
-  localparam int unsigned DIVIDEND_W = 29;
+  localparam int unsigned DIVIDEND_W = 46;
   localparam int unsigned DIVISOR_W = 20;
   localparam int unsigned TERMS = 8;
+  localparam int unsigned DEN_W = POWER_W + 3;
 
   typedef enum logic [3:0] {
     IP_IDLE,
     IP_NOISE,
     IP_LOG,
     IP_METRIC,
+    IP_CLEAN,
+    IP_DEN,
     IP_SUM,
     IP_ABS,
     IP_SCALE,
@@ -110,6 +114,11 @@ module mbt_freq_interp #(
   logic          [ DIVISOR_W-1:0] divisor_q;
   logic                           done_q;
   logic                           zero_window_q;
+  logic                           density_phase_q;
+  logic          [   POWER_W-1:0] density_q;
+  logic          [   POWER_W-1:0] clean_q         [TAPS];
+  logic          [     DEN_W-1:0] den_q;
+  logic                           last_tap;
 
   logic                           divider_start;
   logic                           divider_busy;
@@ -117,55 +126,100 @@ module mbt_freq_interp #(
   logic          [DIVIDEND_W-1:0] quotient;
   logic          [ DIVISOR_W-1:0] remainder;
 
-  // Weighted-mean terms: +S(c+1), -S(c-1), +2S(c+2), -2S(c-2), +3S(c+3), -3S(c-3)
-  // The term of the next step is registered one clock ahead of its add, so the
-  // select mux stays out of the adder path.
-  logic          [           2:0] term_select;
-  logic          [     ACC_W-1:0] term_value;
-  logic                           term_negative;
-  logic          [     ACC_W-1:0] term_q;
-  logic                           term_negative_q;
-  logic                           term_load;
-  assign term_select = (state_q == IP_SUM) ? step_q + 1'b1 : '0;
-  assign term_load   = (state_q != IP_SUM) || add_phase_q;
+  // Terms of the three passes over the window: the bins less the density
+  // (CLEAN), their sum (DEN) and the weighted sum +t(c+1), -t(c-1), +2t(c+2),
+  // -2t(c-2), +3t(c+3), -3t(c-3) (SUM). The term of the next step is
+  // registered one clock ahead of its add, so the select mux stays out of the
+  // adder path.
+  typedef enum logic [1:0] {
+    TERM_CLEAN,
+    TERM_DEN,
+    TERM_SUM
+  } term_pass_e;
+
+  term_pass_e             term_pass;
+  logic       [      2:0] term_select;
+  logic       [ACC_W-1:0] term_value;
+  logic                   term_negative;
+  logic       [ACC_W-1:0] term_q;
+  logic                   term_negative_q;
+
+  assign last_tap = (step_q == 3'(TAPS - 1));
+
   always_comb begin
-    case (term_select)
-      3'd0: term_value = ACC_W'(neighbours_i[4]);
-      3'd1: term_value = ACC_W'(neighbours_i[2]);
-      3'd2: term_value = ACC_W'(neighbours_i[5]) << 1;
-      3'd3: term_value = ACC_W'(neighbours_i[1]) << 1;
-      3'd4: term_value = ACC_W'(neighbours_i[6]);
-      3'd5: term_value = ACC_W'(neighbours_i[6]) << 1;
-      3'd6: term_value = ACC_W'(neighbours_i[0]);
-      default: term_value = ACC_W'(neighbours_i[0]) << 1;
+    term_pass   = TERM_CLEAN;
+    term_select = '0;
+    case (state_q)
+      IP_CLEAN: begin
+        term_pass   = (add_phase_q && last_tap) ? TERM_DEN : TERM_CLEAN;
+        term_select = (add_phase_q && !last_tap) ? step_q + 1'b1 : add_phase_q ? '0 : step_q;
+      end
+      IP_DEN: begin
+        term_pass   = (add_phase_q && last_tap) ? TERM_SUM : TERM_DEN;
+        term_select = (add_phase_q && !last_tap) ? step_q + 1'b1 : add_phase_q ? '0 : step_q;
+      end
+      IP_SUM: begin
+        term_pass   = TERM_SUM;
+        term_select = add_phase_q ? step_q + 1'b1 : step_q;
+      end
+      default: ;
     endcase
-    term_negative = (term_select == 3'd1) || (term_select == 3'd3) || (term_select == 3'd6)
-                    || (term_select == 3'd7);
+  end
+
+  always_comb begin
+    term_value    = '0;
+    term_negative = 1'b0;
+    case (term_pass)
+      TERM_CLEAN: term_value = (term_select < 3'(TAPS)) ? ACC_W'(neighbours_i[term_select]) : '0;
+      TERM_DEN:   term_value = (term_select < 3'(TAPS)) ? ACC_W'(clean_q[term_select]) : '0;
+      default: begin
+        case (term_select)
+          3'd0: term_value = ACC_W'(clean_q[4]);
+          3'd1: term_value = ACC_W'(clean_q[2]);
+          3'd2: term_value = ACC_W'(clean_q[5]) << 1;
+          3'd3: term_value = ACC_W'(clean_q[1]) << 1;
+          3'd4: term_value = ACC_W'(clean_q[6]);
+          3'd5: term_value = ACC_W'(clean_q[6]) << 1;
+          3'd6: term_value = ACC_W'(clean_q[0]);
+          default: term_value = ACC_W'(clean_q[0]) << 1;
+        endcase
+        term_negative = (term_select == 3'd1) || (term_select == 3'd3) ||
+            (term_select == 3'd6) || (term_select == 3'd7);
+      end
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q          <= '0;
       term_negative_q <= 1'b0;
-    end else if (term_load) begin
+    end else begin
       term_q          <= term_value;
       term_negative_q <= term_negative;
     end
   end
 
-  // Adder operand modes as flags that track IP_NOISE and IP_ABS, so no state
-  // decode sits in front of the adder
+  // Adder operand modes as flags that track IP_NOISE, IP_CLEAN and IP_ABS, so
+  // no state decode sits in front of the adder
   logic noise_mode_q;
+  logic clean_mode_q;
   logic abs_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       noise_mode_q <= 1'b0;
+      clean_mode_q <= 1'b0;
       abs_mode_q   <= 1'b0;
     end else if (abort_i) begin
       noise_mode_q <= 1'b0;
+      clean_mode_q <= 1'b0;
       abs_mode_q   <= 1'b0;
     end else begin
+      if (state_q == IP_WAIT && divider_done && density_phase_q) begin
+        clean_mode_q <= 1'b1;
+      end else if (state_q == IP_CLEAN && add_phase_q && last_tap) begin
+        clean_mode_q <= 1'b0;
+      end
       if (state_q == IP_IDLE && start_i) begin
         noise_mode_q <= 1'b1;
       end else if (state_q == IP_NOISE && add_phase_q) begin
@@ -188,6 +242,10 @@ module mbt_freq_interp #(
       add_a        = ACC_W'(inband_power_i);
       add_b        = ACC_W'(window_power_i);
       add_subtract = 1'b1;
+    end else if (clean_mode_q) begin
+      add_a        = term_q;
+      add_b        = ACC_W'(density_q);
+      add_subtract = 1'b1;
     end else if (abs_mode_q) begin
       add_a        = '0;
       add_b        = acc_q;
@@ -202,29 +260,37 @@ module mbt_freq_interp #(
 
   assign divider_start = (state_q == IP_DIVIDE) && !divider_busy;
 
+  // A density beyond the bin width clears every bin anyway
+  logic [POWER_W-1:0] density;
+  assign density = (|quotient[DIVIDEND_W-1:POWER_W]) ? '1 : quotient[POWER_W-1:0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= IP_IDLE;
-      want_frac_q    <= 1'b0;
-      acc_q          <= '0;
-      step_q         <= '0;
-      add_phase_q    <= 1'b0;
-      add_low_q      <= '0;
-      add_carry_q    <= 1'b0;
-      log_operand_q  <= '0;
-      log_position_q <= '0;
-      log_zero_q     <= 1'b1;
-      log_window_q   <= '0;
-      log_noise_q    <= '0;
-      log_bins_q     <= '0;
-      metric_q       <= '0;
-      frac_q         <= '0;
-      negative_q     <= 1'b0;
-      window_shift_q <= '0;
-      dividend_q     <= '0;
-      divisor_q      <= '0;
-      done_q         <= 1'b0;
-      zero_window_q  <= 1'b0;
+      state_q         <= IP_IDLE;
+      want_frac_q     <= 1'b0;
+      acc_q           <= '0;
+      step_q          <= '0;
+      add_phase_q     <= 1'b0;
+      add_low_q       <= '0;
+      add_carry_q     <= 1'b0;
+      log_operand_q   <= '0;
+      log_position_q  <= '0;
+      log_zero_q      <= 1'b1;
+      log_window_q    <= '0;
+      log_noise_q     <= '0;
+      log_bins_q      <= '0;
+      metric_q        <= '0;
+      frac_q          <= '0;
+      negative_q      <= 1'b0;
+      window_shift_q  <= '0;
+      dividend_q      <= '0;
+      divisor_q       <= '0;
+      done_q          <= 1'b0;
+      zero_window_q   <= 1'b0;
+      density_phase_q <= 1'b0;
+      density_q       <= '0;
+      clean_q         <= '{default: '0};
+      den_q           <= '0;
     end else begin
       done_q <= 1'b0;
       if (abort_i) begin
@@ -270,6 +336,7 @@ module mbt_freq_interp #(
             endcase
           end
 
+          // The noise power is still in acc_q and goes to the divider
           IP_METRIC: begin
             metric_q <= $signed(
                 {2'b00, log_window_q}
@@ -278,13 +345,49 @@ module mbt_freq_interp #(
             ) + $signed(
                 {2'b00, log_bins_q}
             );
-            acc_q <= '0;
+            dividend_q <= DIVIDEND_W'(acc_q);
+            divisor_q <= (noise_bins_i > 0) ? DIVISOR_W'(unsigned'(noise_bins_i)) : '0;
+            density_phase_q <= 1'b1;
             step_q <= '0;
             add_phase_q <= 1'b0;
-            state_q <= want_frac_q ? IP_SUM : IP_DONE;
+            state_q <= want_frac_q ? IP_DIVIDE : IP_DONE;
           end
 
-          // Weighted sum of the window bins
+          // Window bins less the density, limited at zero
+          IP_CLEAN: begin
+            add_phase_q <= !add_phase_q;
+            if (!add_phase_q) begin
+              add_low_q   <= add_low_sum[CHUNK_W-1:0];
+              add_carry_q <= add_low_sum[CHUNK_W];
+            end else begin
+              clean_q[step_q] <= add_high_sum[CHUNK_W-1] ? '0 : POWER_W'({add_high_sum, add_low_q});
+              step_q <= last_tap ? '0 : step_q + 1'b1;
+              if (last_tap) begin
+                acc_q   <= '0;
+                state_q <= IP_DEN;
+              end
+            end
+          end
+
+          // Sum of the cleaned bins
+          IP_DEN: begin
+            add_phase_q <= !add_phase_q;
+            if (!add_phase_q) begin
+              add_low_q   <= add_low_sum[CHUNK_W-1:0];
+              add_carry_q <= add_low_sum[CHUNK_W];
+            end else begin
+              step_q <= last_tap ? '0 : step_q + 1'b1;
+              if (last_tap) begin
+                den_q   <= DEN_W'({add_high_sum, add_low_q});
+                acc_q   <= '0;
+                state_q <= IP_SUM;
+              end else begin
+                acc_q <= {add_high_sum, add_low_q};
+              end
+            end
+          end
+
+          // Weighted sum of the cleaned bins
           IP_SUM: begin
             add_phase_q <= !add_phase_q;
             if (!add_phase_q) begin
@@ -315,21 +418,22 @@ module mbt_freq_interp #(
             end
           end
 
-          // Keep 20 significant bits of the window power
+          // Keep 20 significant bits of the cleaned window sum
           IP_SCALE: begin
             window_shift_q <= (leading_one(
-                ACC_W'(window_power_i)
+                ACC_W'(den_q)
             ) >= POS_W'(DIVISOR_W)) ? leading_one(
-                ACC_W'(window_power_i)
+                ACC_W'(den_q)
             ) - POS_W'(DIVISOR_W - 1) : '0;
-            zero_window_q <= (window_power_i == '0);
+            zero_window_q <= (den_q == '0);
             state_q <= IP_SHIFT;
           end
 
           IP_SHIFT: begin
-            dividend_q <= DIVIDEND_W'((acc_q << 7) >> window_shift_q);
-            divisor_q  <= DIVISOR_W'(window_power_i >> window_shift_q);
-            state_q    <= zero_window_q ? IP_DONE : IP_DIVIDE;
+            dividend_q      <= DIVIDEND_W'((acc_q << 7) >> window_shift_q);
+            divisor_q       <= DIVISOR_W'(den_q >> window_shift_q);
+            density_phase_q <= 1'b0;
+            state_q         <= zero_window_q ? IP_DONE : IP_DIVIDE;
           end
 
           IP_DIVIDE: begin
@@ -340,7 +444,13 @@ module mbt_freq_interp #(
 
           IP_WAIT: begin
             if (divider_done) begin
-              state_q <= IP_ROUND;
+              if (density_phase_q) begin
+                density_q   <= density;
+                add_phase_q <= 1'b0;
+                state_q     <= IP_CLEAN;
+              end else begin
+                state_q <= IP_ROUND;
+              end
             end
           end
 
@@ -379,11 +489,23 @@ module mbt_freq_interp #(
   assign frac_o   = frac_q;
 
   `MBT_ASSERT(noise_mode_tracks_a, noise_mode_q == (state_q == IP_NOISE), clk_i, rst_ni)
+  `MBT_ASSERT(clean_mode_tracks_a, clean_mode_q == (state_q == IP_CLEAN), clk_i, rst_ni)
   `MBT_ASSERT(abs_mode_tracks_a, abs_mode_q == (state_q == IP_ABS), clk_i, rst_ni)
   `MBT_ASSERT(start_when_idle_a, start_i |-> state_q == IP_IDLE, clk_i, rst_ni)
   `MBT_ASSERT(remainder_below_divisor_a, divider_done |-> remainder < divisor_q, clk_i, rst_ni)
   `MBT_ASSERT(quotient_in_range_a, state_q == IP_ROUND |-> quotient < DIVIDEND_W'(1024), clk_i,
               rst_ni)
+  `MBT_ASSERT(noise_fits_divider_a, state_q == IP_METRIC |-> acc_q[ACC_W-1:DIVIDEND_W] == '0,
+              clk_i, rst_ni)
+  `MBT_ASSERT(
+      clean_not_above_bin_a,
+      state_q == IP_CLEAN && add_phase_q && !add_high_sum[CHUNK_W-1] |-> POWER_W'({add_high_sum, add_low_q}) <= neighbours_i[step_q],
+      clk_i, rst_ni)
+  `MBT_ASSERT(
+      den_fits_a,
+      state_q == IP_DEN && add_phase_q && last_tap |-> {add_high_sum, add_low_q} < (ACC_W'(1) << DEN_W),
+      clk_i, rst_ni)
+  `MBT_ASSERT(sum_not_negative_a, state_q == IP_DEN |-> !acc_q[ACC_W-1], clk_i, rst_ni)
   `MBT_ASSERT(noise_not_negative_a, state_q == IP_LOG && step_q == 3'd1 |-> !acc_q[ACC_W-1], clk_i,
               rst_ni)
 
