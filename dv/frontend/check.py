@@ -43,10 +43,10 @@ def read_columns(path, columns):
     return rows
 
 
-def spur_dbc(z, guard=CARRIER_GUARD_BINS):
+def spur_dbc(z, guard=CARRIER_GUARD_BINS, window=True):
     """Largest spur relative to the carrier, windowed FFT, carrier lobe excluded."""
     n = len(z)
-    spectrum = np.abs(np.fft.fft(z * windows.kaiser(n, KAISER_BETA)))
+    spectrum = np.abs(np.fft.fft(z * windows.kaiser(n, KAISER_BETA) if window else z))
     if np.isrealobj(z):
         # One-sided levels: a real tone splits into two halves but DC and fs/2 do not
         spectrum[1 : (n + 1) // 2] *= 2
@@ -165,12 +165,14 @@ def check_sat(out, model):
     return pulses
 
 
-def check_probe(out, phase_rows, frequency, phase_word):
+def read_probe(out, phase_rows):
+    """Sine unit outputs on nco_phase_o, compared with the model. Returns (cycles, cos, nsin)."""
     rows = read_columns(out / "probe_out.txt", 2)
     if not rows or phase_rows is None:
         fail("no probe or phase capture for the spur test")
-        return
+        return None
     count = min(len(rows), len(phase_rows))
+    cycles = np.array([int(p[0]) for p in phase_rows[:count]], dtype=np.int64)
     theta = np.array([int(p[1], 16) for p in phase_rows[:count]], dtype=np.uint64)
     cos = np.array([sg.to_signed(int(r[0], 16), nco.SINE_W) for r in rows[:count]], dtype=np.int64)
     nsin = np.array([sg.to_signed(int(r[1], 16), nco.SINE_W) for r in rows[:count]], dtype=np.int64)
@@ -181,6 +183,15 @@ def check_probe(out, phase_rows, frequency, phase_word):
         first = int(np.nonzero((cos != expect_cos) | (nsin != expect_nsin))[0][0])
         fail(f"sine unit differs at phase {int(theta[first]):012x}: "
              f"({cos[first]}, {nsin[first]}), expected ({expect_cos[first]}, {expect_nsin[first]})")
+    return cycles, cos, nsin
+
+
+def check_probe(out, phase_rows, frequency, phase_word):
+    probe = read_probe(out, phase_rows)
+    if probe is None:
+        return
+    _cycles, cos, nsin = probe
+    count = len(cos)
     points = 65536
     if count < points + 16:
         fail(f"only {count} probe samples, {points + 16} needed")
@@ -194,6 +205,47 @@ def check_probe(out, phase_rows, frequency, phase_word):
           f"{points}-point FFT, Kaiser {KAISER_BETA:g}, target {SPUR_TARGET_DBC:.0f} dBc")
     if max(level, real_level) > SPUR_TARGET_DBC:
         fail(f"NCO spur {max(level, real_level):.1f} dBc is above the {SPUR_TARGET_DBC:.0f} dBc target")
+
+
+SEARCH_POINTS = 960
+SEARCH_SKIP = 16
+
+
+def check_search(out, phase_rows, info):
+    """Spur of every phase word of a short-period tone, one rectangular FFT each.
+
+    The segment holds a whole number of periods, so every line falls on a bin.
+    """
+    probe = read_probe(out, phase_rows)
+    if probe is None:
+        return
+    cycles, cos, nsin = probe
+    period = info["period"]
+    hold = info["hold"]
+    if SEARCH_POINTS % period:
+        fail(f"{SEARCH_POINTS} points do not hold whole periods of {period}")
+        return
+    source = cycles - nco.PHASE_OUT_DELAY
+    worst = {"complex": (-999.0, 0), "cosine": (-999.0, 0)}
+    for k, word in enumerate(info["words"]):
+        first = k * hold + SEARCH_SKIP
+        index = np.searchsorted(source, first)
+        if index + SEARCH_POINTS > len(source) or source[index + SEARCH_POINTS - 1] != first + SEARCH_POINTS - 1:
+            fail(f"phase word {word:06x}: probe samples missing")
+            continue
+        part = slice(index, index + SEARCH_POINTS)
+        pair, _, _ = spur_dbc(cos[part] + 1j * nsin[part], guard=0, window=False)
+        alone, _, _ = spur_dbc(cos[part].astype(np.float64), guard=0, window=False)
+        for name, level in (("complex", pair), ("cosine", alone)):
+            if level > worst[name][0]:
+                worst[name] = (level, word)
+    for name, (level, word) in worst.items():
+        print(f"SPUR SEARCH fs/{period} {name}: worst {level:.1f} dBc at phase word {word:06x} "
+              f"over {len(info['words'])} words, {SEARCH_POINTS}-point FFT, "
+              f"target {SPUR_TARGET_DBC:.0f} dBc")
+        if level > SPUR_TARGET_DBC:
+            fail(f"fs/{period} {name} spur {level:.1f} dBc at phase word {word:06x} is above the "
+                 f"{SPUR_TARGET_DBC:.0f} dBc target")
 
 
 def check_cic_spur(out, frequency, phase_word):
@@ -282,7 +334,9 @@ def main():
         check_status(out, model, clocks, status_dumped)
         check_sat(out, model)
         phase_word = info.get("phase_word", 0)
-        if opts.test.startswith("spur_") and not opts.test.startswith("spur_cic"):
+        if opts.test.startswith("spur_search"):
+            check_search(out, phase_rows, info)
+        elif opts.test.startswith("spur_") and not opts.test.startswith("spur_cic"):
             check_probe(out, phase_rows, info["frequency"], phase_word)
         if opts.test.startswith("spur_cic"):
             check_cic_spur(out, info["frequency"], phase_word)

@@ -59,10 +59,11 @@ def spur_direct(generator, frequency, phase_word=0):
 # A tone of period N samples visits the same N phases over and over, so the
 # sine errors pile up in N lines instead of spreading. The level then depends
 # only on N and on where the phases fall in the table, not on which m/N it is.
-# A search with the model over every N up to 100 and phase offsets on the
-# phase-word grid (every offset for N up to 24) gives these as the worst.
-WORST_COMPLEX = (8, 0x19F01C)
-WORST_COSINE = (5, 0x0126D5)
+# spur_search.py over every phase word at N = 3, 5, 8 and 12, and over 65,536
+# random words for every N from 2 to 64, gives these as the worst (model -123.4
+# and -123.0 dBc).
+WORST_COMPLEX = (3, 0xD109FC)
+WORST_COSINE = (5, 0xBA1319)
 
 
 def test_spur_typical(generator):
@@ -82,6 +83,46 @@ def test_spur_worst_cos(generator):
 def test_spur_fs12(generator):
     # 30 and 60 degrees, where an odd table amplitude would leave exact halves
     return spur_direct(generator, sg.FS / 12)
+
+
+# Model's worst words of each short period, from spur_search.py, complex pair then cosine
+SEARCH_WORST = {
+    3: (0xD109FC, 0xB54A91),
+    5: (0xD64CA2, 0xBA1319),
+    8: (0xF7FC95, 0xC8036B),
+    12: (0xF8B49F, 0xDEA040),
+}
+SEARCH_WORDS = 160
+SEARCH_HOLD = 1100
+
+
+def spur_search(generator, period):
+    """One tone of period N with the phase word changed every SEARCH_HOLD clocks."""
+    words = list(dict.fromkeys(SEARCH_WORST[period]))
+    words += [int(w) for w in generator.integers(0, 1 << nco.PHASE_WORD_W, SEARCH_WORDS)]
+    clocks = SEARCH_HOLD * len(words) + 64
+    codes = constant_words(clocks, [FULL_SCALE, -FULL_SCALE - 1, FULL_SCALE, 0])
+    cfg = [(SEARCH_HOLD * k, fe.default_cfg(16, phase_word=w)) for k, w in enumerate(words)]
+    stim = fe.Stimulus(np.ones(clocks, int), codes, cfg=cfg)
+    stim.writes[0] = write(0, freq=nco.freq_word(sg.FS / period))
+    return stim, {"frequency": sg.FS / period, "period": period, "words": words,
+                  "hold": SEARCH_HOLD}
+
+
+def test_spur_search_fs3(generator):
+    return spur_search(generator, 3)
+
+
+def test_spur_search_fs5(generator):
+    return spur_search(generator, 5)
+
+
+def test_spur_search_fs8(generator):
+    return spur_search(generator, 8)
+
+
+def test_spur_search_fs12(generator):
+    return spur_search(generator, 12)
 
 
 def test_spur_cic(generator):
@@ -252,14 +293,14 @@ def test_cic_retune(generator):
 def test_cic_saturation(generator):
     # The host rule keeps the last comb below 2^26 - 2^9, so the comb flag
     # needs a shift one above it (31 at R = 16), where a DC mixer output of
-    # exactly 65536 lands on 2^26 and wraps. The phase word 0xd722 gives
-    # cos = 262082, so the codes 4097 and 4096 mix to exactly 65536 and 65520.
+    # exactly 65536 lands on 2^26 and wraps. The phase word 0xe240 gives
+    # cos = 2096640, so the codes 4097 and 4096 mix to exactly 65536 and 65520.
     # Single-sample dips to 4096 then leave comb values just under 2^26, and
     # some of them round up into the saturation limit.
     ratio = 16
     clocks = ratio * 600
     half = clocks // 2
-    phase_word = 0xD722
+    phase_word = 0xE240
     codes = np.full(clocks, 4097)
     codes[generator.choice(half, 120, replace=False)] = 4096
     codes[half:] = FULL_SCALE

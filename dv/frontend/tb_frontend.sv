@@ -45,7 +45,7 @@ module tb_frontend;
       .clk_i  (clk),
       .rst_ni (rst_n),
       .valid_i(probe_valid),
-      .phase_i(nco_phase[PHASE_W-1-:2+SINE_ADDR_W+11]),
+      .phase_i(nco_phase[PHASE_W-1-:2+SINE_ADDR_W+13]),
       .valid_o(probe_valid_out),
       .cos_o  (probe_cos),
       .nsin_o (probe_nsin)
@@ -238,7 +238,7 @@ module tb_frontend;
             nco_status.valid_gap
         );
       if (sat != '0) $fdisplay(sat_log, "%0d %02h", cycle, sat);
-      if (probe_valid_out) $fdisplay(probe_log, "%05h %05h", probe_cos, probe_nsin);
+      if (probe_valid_out) $fdisplay(probe_log, "%06h %06h", probe_cos, probe_nsin);
     end
   end
 

@@ -16,11 +16,14 @@ FREQ_W = 64
 FREQ_FRAC_W = 16
 RATE_W = 32
 PHASE_WORD_W = 24
-SINE_W = 19
+SINE_W = 22
+SINE_PHASE_W = 24
 TABLE_SIZE = 512
-TABLE_AMPLITUDE = (1 << 18) - 6
+SINE_AMPLITUDE = (1 << 21) - 20
+TABLE_GUARD = 3
+RESIDUAL_W = 13
 MIX_W = 18
-MIX_SHIFT = 14
+MIX_SHIFT = 17
 
 PHASE_MASK = (1 << PHASE_W) - 1
 FREQ_MASK = (1 << FREQ_W) - 1
@@ -31,7 +34,7 @@ CLAMP_DELAY = 4
 STATUS_DELAY = 4
 CLAMP_HIT_DELAY = CLAMP_DELAY + 1 + STATUS_DELAY
 GAP_DELAY = 2
-PHASE_WORD_SAMPLE = 3
+PHASE_WORD_SAMPLE = 2
 PHASE_OUT_DELAY = 10
 
 LOAD = 0
@@ -219,25 +222,28 @@ def steady_theta(clocks, freq, phi0=0, phase_word=0, valid=None):
 
 
 def sine_table():
-    """Quarter-wave table T[k], 18-bit magnitudes sampled at interval middles."""
+    """Quarter-wave table T[k], 24-bit magnitudes with three guard bits, at interval middles."""
     k = np.arange(TABLE_SIZE, dtype=np.float64)
-    return np.round(TABLE_AMPLITUDE * np.sin(np.pi / 2 * (k + 0.5) / TABLE_SIZE)).astype(np.int64)
+    scale = (1 << TABLE_GUARD) * SINE_AMPLITUDE
+    return np.round(scale * np.sin(np.pi / 2 * (k + 0.5) / TABLE_SIZE)).astype(np.int64)
 
 
 TABLE = sine_table()
 
 
 def sincos(theta):
-    """(cos, -sin) as 19-bit signed integers for an array of 48-bit phases."""
+    """(cos, -sin) as 22-bit signed integers for an array of 48-bit phases."""
     theta = np.asarray(theta, dtype=np.uint64)
     quadrant = (theta >> np.uint64(46)).astype(np.int64) & 3
     address = (theta >> np.uint64(37)).astype(np.int64) & 511
-    residual = ((theta >> np.uint64(26)).astype(np.int64) & 2047) - 1024
-    dr = (residual * 3217) >> 10
+    residual = ((theta >> np.uint64(24)).astype(np.int64) & 8191) - 4096
+    dr = (residual * 3217 + 256) >> 9
     s = TABLE[address]
     c = TABLE[511 - address]
-    s1 = (16 * s + ((dr * c) >> 17) + 8) >> 4
-    c1 = (16 * c - ((dr * s) >> 17) + 8) >> 4
+
+    # One rounding, half up, of the exact sum
+    s1 = ((s << 24) + dr * c + (1 << 26)) >> 27
+    c1 = ((c << 24) - dr * s + (1 << 26)) >> 27
     cos = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [c1, -s1, -c1], s1)
     nsin = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [-s1, -c1, s1], c1)
     return cos, nsin
