@@ -153,9 +153,39 @@ module mbt_cic_comb
   always_comb begin
     high_in[0] = high_6_in;
     for (int n = 1; n < 5; n++) high_in[n] = high_q[n-1];
-    for (int n = 0; n < 5; n++) begin
-      high_diff[n] = high_in[n] - delay_hi_q[n][job_q[n+1].lane] - high_t'(borrow_q[n]);
+  end
+
+  // The high delays are read a clock ahead, with the lane of the job before.
+  // The same lane never runs two jobs in a row, so no write falls between
+  // the read and its use, and a flush drops every job that could see a
+  // stale read.
+  high_t delay_hi_read_q[5];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < 5; n++) delay_hi_read_q[n] <= '0;
+    end else begin
+      delay_hi_read_q[0] <= delay_hi_q[0][issue.lane];
+      for (int n = 1; n < 5; n++) delay_hi_read_q[n] <= delay_hi_q[n][job_q[n].lane];
     end
+  end
+
+  for (genvar n = 0; n < 5; n++) begin : g_high
+    logic unused_high_carry;
+
+    mbt_prefix_add #(
+        .WIDTH(HIGH_W)
+    ) u_high_sub (
+        .a_i    (high_in[n]),
+        .b_i    (~delay_hi_read_q[n]),
+        .carry_i(~borrow_q[n]),
+        .sum_o  (high_diff[n]),
+        .carry_o(unused_high_carry)
+    );
+
+    `MBT_ASSERT(delay_read_current_a,
+                job_q[n+1].valid |-> delay_hi_read_q[n] == delay_hi_q[n][job_q[n+1].lane], clk_i,
+                rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -183,7 +183,9 @@ module mbt_nco
   logic [R0_W-1:0] rate_0_d;
   logic [R1_W-1:0] rate_1_d;
 
-  assign rate_0_sum = {1'b0, rate_0_q} + {1'b0, rate_value[R0_W-1:0]};
+  // The clamp only loads, so the adders of position 0 take the port values
+  // and the clamp reaches no further than the load select.
+  assign rate_0_sum = {1'b0, rate_0_q} + {1'b0, cmd_i.rate[R0_W-1:0]};
 
   always_comb begin
     rate_0_d = rate_0_q;
@@ -224,20 +226,96 @@ module mbt_nco
   logic [F1_W-1:0] offset_1;
   logic [F2_W-1:0] offset_2;
 
-  assign step_0 = valid_i ? rate_0_q : '0;
-  assign step_1 = valid_pos_q[1] ? {{(F1_W - R1_W) {rate_1_q[R1_W-1]}}, rate_1_q} : '0;
+  assign step_0   = valid_i ? rate_0_q : '0;
+  assign step_1   = valid_pos_q[1] ? {{(F1_W - R1_W) {rate_1_q[R1_W-1]}}, rate_1_q} : '0;
 
-  assign offset_0 = freq_write & ~freq_load ? freq_value[F0_W-1:0] : '0;
+  assign offset_0 = port_freq & cmd_i.mode == NCO_ADD ? cmd_i.freq[F0_W-1:0] : '0;
   assign offset_1 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_q : '0;
   assign offset_2 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_high_q : '0;
 
-  assign freq_0_sum = {2'b0, freq_0_q} + {2'b0, step_0} + {2'b0, offset_0};
-  assign freq_1_sum = {2'b0, freq_1_q} + {2'b0, step_1} + {2'b0, offset_1}
-      + (F1_W + 2)'(freq_carry_1_q);
+  // Low chunk: one carry-save level, then a prefix add
+  logic [F0_W-1:0] freq_0_level_sum;
+  logic [  F0_W:0] freq_0_level_carry;
+
+  assign freq_0_level_sum   = freq_0_q ^ step_0 ^ offset_0;
+  assign freq_0_level_carry = {freq_0_q & step_0 | freq_0_q & offset_0 | step_0 & offset_0, 1'b0};
+
+  mbt_prefix_add #(
+      .WIDTH(F0_W + 1)
+  ) u_freq_0_add (
+      .a_i    ({1'b0, freq_0_level_sum}),
+      .b_i    (freq_0_level_carry),
+      .carry_i(1'b0),
+      .sum_o  (freq_0_sum[F0_W:0]),
+      .carry_o(freq_0_sum[F0_W+1])
+  );
+
+  // Middle chunk: two carry-save levels take the four terms to two words.
+  // The upper bit of the incoming carry (0 .. 2) enters the second level and
+  // the lower bit is the carry-in of the final add.
+  logic [F1_W-1:0] freq_1_level_sum;
+  logic [  F1_W:0] freq_1_level_carry;
+  logic [  F1_W:0] freq_1_partial;
+  logic [  F1_W:0] freq_1_carry_in;
+  logic [F1_W-1:0] freq_1_majority;
+  logic [  F1_W:0] freq_1_word_sum;
+  logic [  F1_W:0] freq_1_word_carry;
+
+  assign freq_1_level_sum = freq_1_q ^ step_1 ^ offset_1;
+  assign freq_1_level_carry = {freq_1_q & step_1 | freq_1_q & offset_1 | step_1 & offset_1, 1'b0};
+  assign freq_1_partial = {1'b0, freq_1_level_sum};
+  assign freq_1_carry_in = (F1_W + 1)'({freq_carry_1_q[1], 1'b0});
+  assign freq_1_word_sum = freq_1_partial ^ freq_1_level_carry ^ freq_1_carry_in;
+  assign freq_1_majority = freq_1_partial[F1_W-1:0] & freq_1_level_carry[F1_W-1:0]
+      | freq_1_partial[F1_W-1:0] & freq_1_carry_in[F1_W-1:0]
+      | freq_1_level_carry[F1_W-1:0] & freq_1_carry_in[F1_W-1:0];
+  assign freq_1_word_carry = {freq_1_majority, 1'b0};
+
+  mbt_prefix_add #(
+      .WIDTH(F1_W + 1)
+  ) u_freq_1_add (
+      .a_i    (freq_1_word_sum),
+      .b_i    (freq_1_word_carry),
+      .carry_i(freq_carry_1_q[0]),
+      .sum_o  (freq_1_sum[F1_W:0]),
+      .carry_o(freq_1_sum[F1_W+1])
+  );
   // The top chunk's add write and its rate step (0 or -1, the sign of the
   // rate) are known a clock ahead, so they are merged into one addend then.
   // Only the carry from the middle chunk is left for the chunk's own clock.
-  assign freq_2_sum = freq_2_q + addend_2_q + F2_W'(freq_carry_2_q);
+  logic [F2_W-1:0] addend_2;
+  logic            unused_addend_2_carry;
+
+  // Adding all ones takes one off, for a negative rate on a valid sample
+  mbt_prefix_add u_addend_2_add (
+      .a_i    (offset_2),
+      .b_i    ({F2_W{valid_pos_q[1] & rate_1_q[R1_W-1]}}),
+      .carry_i(1'b0),
+      .sum_o  (addend_2),
+      .carry_o(unused_addend_2_carry)
+  );
+
+  logic [F2_W-1:0] freq_2_word_sum;
+  logic [F2_W-1:0] freq_2_word_carry;
+  logic [F2_W-1:0] freq_2_carry_in;
+  logic            unused_freq_2_carry;
+
+  assign freq_2_carry_in = F2_W'({freq_carry_2_q[1], 1'b0});
+  assign freq_2_word_sum = freq_2_q ^ addend_2_q ^ freq_2_carry_in;
+  assign freq_2_word_carry = {
+    freq_2_q[F2_W-2:0] & addend_2_q[F2_W-2:0]
+        | freq_2_q[F2_W-2:0] & freq_2_carry_in[F2_W-2:0]
+        | addend_2_q[F2_W-2:0] & freq_2_carry_in[F2_W-2:0],
+    1'b0
+  };
+
+  mbt_prefix_add u_freq_2_add (
+      .a_i    (freq_2_word_sum),
+      .b_i    (freq_2_word_carry),
+      .carry_i(freq_carry_2_q[0]),
+      .sum_o  (freq_2_sum),
+      .carry_o(unused_freq_2_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,7 +326,7 @@ module mbt_nco
       freq_carry_2_q <= '0;
       addend_2_q     <= '0;
     end else begin
-      addend_2_q <= offset_2 - F2_W'(valid_pos_q[1] & rate_1_q[R1_W-1]);
+      addend_2_q <= addend_2;
 
       if (freq_write & freq_load) begin
         freq_0_q       <= freq_value[F0_W-1:0];
@@ -283,7 +361,52 @@ module mbt_nco
   logic        [  ACC_W:0] acc_0_sum;
   phase_word_t             phase_word_q;
 
-  assign acc_0_sum = {1'b0, acc_0_q} + {1'b0, valid_pos_q[1] ? freq_1_q : F1_W'(0)};
+  logic        [ACC_W-1:0] acc_1_sum;
+  logic        [ACC_W-1:0] theta_high;
+  logic                    unused_acc_1_carry;
+  logic                    unused_theta_carry;
+
+  mbt_prefix_add u_acc_0_add (
+      .a_i    (acc_0_q),
+      .b_i    (valid_pos_q[1] ? freq_1_q : F1_W'(0)),
+      .carry_i(1'b0),
+      .sum_o  (acc_0_sum[ACC_W-1:0]),
+      .carry_o(acc_0_sum[ACC_W])
+  );
+
+  mbt_prefix_add u_acc_1_add (
+      .a_i    (acc_1_q),
+      .b_i    (valid_pos_q[2] ? freq_2_q : F2_W'(0)),
+      .carry_i(acc_carry_q),
+      .sum_o  (acc_1_sum),
+      .carry_o(unused_acc_1_carry)
+  );
+
+  // The phase word is added in three parts of 8 bits, the upper two formed
+  // for both carries and picked by the carries from below.
+  localparam int unsigned PART_W = ACC_W / 3;
+
+  logic [PART_W:0] theta_part_0;
+  logic [PART_W:0] theta_part_1;
+  logic [PART_W:0] theta_part_1_carried;
+  logic [PART_W-1:0] theta_part_2;
+  logic [PART_W-1:0] theta_part_2_carried;
+  logic theta_carry_1;
+
+  assign theta_part_0 = (PART_W + 1)'(acc_1_q[PART_W-1:0]) + (PART_W + 1)'(phase_word_q[PART_W-1:0]);
+  assign theta_part_1 = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])
+      + (PART_W + 1)'(phase_word_q[PART_W+:PART_W]);
+  assign theta_part_1_carried = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])
+      + (PART_W + 1)'(phase_word_q[PART_W+:PART_W]) + (PART_W + 1)'(1);
+  assign theta_part_2 = acc_1_q[ACC_W-1-:PART_W] + phase_word_q[ACC_W-1-:PART_W];
+  assign theta_part_2_carried = acc_1_q[ACC_W-1-:PART_W] + phase_word_q[ACC_W-1-:PART_W]
+      + PART_W'(1);
+  assign theta_carry_1 = theta_part_0[PART_W] ? theta_part_1_carried[PART_W] : theta_part_1[PART_W];
+  assign theta_high = {
+    theta_carry_1 ? theta_part_2_carried : theta_part_2,
+    theta_part_0[PART_W] ? theta_part_1_carried[PART_W-1:0] : theta_part_1[PART_W-1:0],
+    theta_part_0[PART_W-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +417,7 @@ module mbt_nco
     end else begin
       acc_0_q      <= acc_0_sum[ACC_W-1:0];
       acc_carry_q  <= acc_0_sum[ACC_W];
-      acc_1_q      <= acc_1_q + (valid_pos_q[2] ? freq_2_q : F2_W'(0)) + ACC_W'(acc_carry_q);
+      acc_1_q      <= acc_1_sum;
       phase_word_q <= phase_word_i;
     end
   end
@@ -335,7 +458,7 @@ module mbt_nco
       rate_0_later_q <= rate_0_late_q;
       rate_1_late_q  <= rate_1_q;
       theta_valid_o  <= valid_pos_q[2];
-      theta_o        <= {acc_1_q + phase_word_q, acc_0_late_q};
+      theta_o        <= {theta_high, acc_0_late_q};
     end
   end
 

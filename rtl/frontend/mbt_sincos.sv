@@ -182,16 +182,23 @@ module mbt_sincos
   // Stage 5: single rounding to the first-quadrant values
   // ---------------------------------------------------------------------------
   // The exact sum lies in 0 .. 2^24 - 1, so a 24-bit add is enough and the
-  // guard bits are dropped from it.
+  // guard bits are dropped from it. Both sums are formed and the carry from
+  // the fraction bits picks one, which keeps it off the carry chain.
   entry_t                   sine_total;
+  entry_t                   sine_total_plain;
+  entry_t                   sine_total_carried;
   entry_t                   cosine_total;
+  entry_t                   cosine_total_plain;
+  entry_t                   cosine_total_carried;
   logic signed [SINE_W-1:0] sine_first_q;
   logic signed [SINE_W-1:0] cosine_first_q;
 
-  assign sine_total = sine_q[3] + TABLE_W'($signed(sine_step_q)) + TABLE_W'(sine_carry_in_q);
-  assign cosine_total = cosine_q[3] + TABLE_W'($signed(
-      cosine_step_q
-  )) + TABLE_W'(cosine_carry_in_q);
+  assign sine_total_plain = sine_q[3] + TABLE_W'($signed(sine_step_q));
+  assign sine_total_carried = sine_q[3] + TABLE_W'($signed(sine_step_q)) + TABLE_W'(1);
+  assign sine_total = sine_carry_in_q ? sine_total_carried : sine_total_plain;
+  assign cosine_total_plain = cosine_q[3] + TABLE_W'($signed(cosine_step_q));
+  assign cosine_total_carried = cosine_q[3] + TABLE_W'($signed(cosine_step_q)) + TABLE_W'(1);
+  assign cosine_total = cosine_carry_in_q ? cosine_total_carried : cosine_total_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
