@@ -257,6 +257,22 @@ def main():
                  f"high and records were waiting, first after the beat of cycle {gaps[0][0]}")
         drains += 1
 
+    # With TREADY high all the time a record's beats are all committed before its header
+    # leaves, so even while later records are written it gets a beat at least every other clock
+    for (begin, name), (finish, _) in zip(marks, marks[1:]):
+        if name != "live":
+            continue
+        inside = [[c for c, _ in record] for record in records if begin <= record[0][0] < finish]
+        widest = max((b - a for beats in inside for a, b in zip(beats, beats[1:])), default=0)
+        slow = [beats[0] for beats in inside if any(b - a > 2 for a, b in zip(beats, beats[1:]))]
+        print(f"STREAM live from cycle {begin}: {len(inside)} records, widest gap inside a record "
+              f"{widest} clocks")
+        if len(inside) < 100:
+            fail(f"live window from cycle {begin} carried only {len(inside)} records")
+        if slow:
+            fail(f"{len(slow)} records with more than one idle clock between beats while TREADY "
+                 f"was high, first from cycle {slow[0]}")
+
     # what each test must have exercised
     needs = {
         "fifo_full": totals["dropped"] > 0,
