@@ -28,8 +28,10 @@ Benches
      - What it checks
    * - ``frontend``
      - ``mbt_frontend``
-     - NCO spurs with NumPy's FFT at a typical and a worst frequency word, and
-       through the CIC; phase continuity across load, add, rate and phase-word
+     - NCO spurs with NumPy's FFT on the sine unit's own output at a typical
+       word, at the worst words that the model finds, over 160 random phase
+       words each at fs/3, fs/5, fs/8 and fs/12, and through the CIC; phase
+       continuity across load, add, rate and phase-word
        writes; each tracking limit and the release of the clamp; CIC at
        R = 16, 75 and 1,000, bit-exact; a retune inside a CIC decimation;
        saturation of every stage with its flag; flush; valid gaps.
@@ -76,9 +78,12 @@ Benches
        saturation, inactive channels, restart, spacing and latency.
    * - ``output``
      - ``mbt_output``
-     - Records bit-exact, backpressure with stalls of every length, a full
-       FIFO with whole records dropped and counted, PPS removed, a glitch
-       edge, an edge one clock late, re-arm, and reset in mid-traffic.
+     - Records bit-exact, backpressure with stalls of every length, random
+       ready runs on three seeds with nothing lost, duplicated or reordered,
+       one beat per clock while a queue of records drains with TREADY high, a
+       full FIFO with whole records dropped and counted, PPS removed, a
+       glitch edge, an edge one clock late, re-arm, and reset in
+       mid-traffic.
    * - ``top``
      - ``mbt_top``
      - Every register's reset value, read-back, PSTRB, PSLVERR, COMMIT legal
