@@ -271,50 +271,81 @@ module mbt_cic_comb
   // ---------------------------------------------------------------------------
   // Gain correction
   // ---------------------------------------------------------------------------
-  // The product leaves the multiplier in carry-save form and is resolved in
-  // two 24-bit halves, the upper one a clock later.
+  // The gain is split into two halves of 9 bits, each with its own multiplier,
+  // so each tree has half the rows. Both products are kept modulo 2^PRODUCT_W
+  // in carry-save form and are resolved in two parts, the lower 24 bits first
+  // and the upper part a clock later.
+  localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
+  localparam int unsigned PART_A_W = PRODUCT_W - GAIN_HALF_W;
   localparam int unsigned LOW_SUM_W = 24;
   localparam int unsigned HIGH_SUM_W = PRODUCT_W - LOW_SUM_W;
 
-  logic [PRODUCT_W-1:0] gain_sum_q;
-  logic [PRODUCT_W-1:0] gain_carry_q;
+  typedef logic [PRODUCT_W-1:0] product_word_t;
+
+  product_word_t gain_low_sum_q;
+  product_word_t gain_low_carry_q;
+  product_word_t gain_high_sum_q;
+  product_word_t gain_high_carry_q;
 
   mbt_carry_save_mult #(
-      .A_W     (DATA_W),
-      .B_W     (GAIN_W),
+      .A_W     (PART_A_W),
+      .B_W     (GAIN_HALF_W),
       .B_SIGNED(1'b0)
-  ) u_gain_mult (
+  ) u_gain_low_mult (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(1'b1),
-      .a_i     (comb_data),
-      .b_i     (gain_i),
-      .sum_o   (gain_sum_q),
-      .carry_o (gain_carry_q)
+      .a_i     (PART_A_W'(comb_data)),
+      .b_i     (gain_i[GAIN_HALF_W-1:0]),
+      .sum_o   (gain_low_sum_q),
+      .carry_o (gain_low_carry_q)
   );
+
+  mbt_carry_save_mult #(
+      .A_W     (PART_A_W),
+      .B_W     (GAIN_W - GAIN_HALF_W),
+      .B_SIGNED(1'b0)
+  ) u_gain_high_mult (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .a_i     (PART_A_W'(comb_data)),
+      .b_i     (gain_i[GAIN_W-1:GAIN_HALF_W]),
+      .sum_o   (gain_high_sum_q),
+      .carry_o (gain_high_carry_q)
+  );
+
+  product_word_t gain_high_sum_shifted;
+  product_word_t gain_high_carry_shifted;
+
+  assign gain_high_sum_shifted   = gain_high_sum_q << GAIN_HALF_W;
+  assign gain_high_carry_shifted = gain_high_carry_q << GAIN_HALF_W;
 
   logic [ LOW_SUM_W-1:0] low_sum_q;
   logic [ LOW_SUM_W-1:0] low_sum_late_q;
-  logic                  low_carry_q;
-  logic [HIGH_SUM_W-1:0] high_sum_part_q;
-  logic [HIGH_SUM_W-1:0] high_carry_part_q;
+  logic [           1:0] low_carry_q;
+  logic [HIGH_SUM_W-1:0] high_part_q    [4];
   logic [HIGH_SUM_W-1:0] high_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_sum_q         <= '0;
-      low_sum_late_q    <= '0;
-      low_carry_q       <= 1'b0;
-      high_sum_part_q   <= '0;
-      high_carry_part_q <= '0;
-      high_sum_q        <= '0;
+      low_sum_q      <= '0;
+      low_sum_late_q <= '0;
+      low_carry_q    <= '0;
+      for (int i = 0; i < 4; i++) high_part_q[i] <= '0;
+      high_sum_q <= '0;
     end else begin
-      {low_carry_q, low_sum_q} <= (LOW_SUM_W + 1)'(gain_sum_q[LOW_SUM_W-1:0])
-          + (LOW_SUM_W + 1)'(gain_carry_q[LOW_SUM_W-1:0]);
-      high_sum_part_q <= gain_sum_q[PRODUCT_W-1:LOW_SUM_W];
-      high_carry_part_q <= gain_carry_q[PRODUCT_W-1:LOW_SUM_W];
+      {low_carry_q, low_sum_q} <= (LOW_SUM_W + 2)'(gain_low_sum_q[LOW_SUM_W-1:0])
+          + (LOW_SUM_W + 2)'(gain_low_carry_q[LOW_SUM_W-1:0])
+          + (LOW_SUM_W + 2)'(gain_high_sum_shifted[LOW_SUM_W-1:0])
+          + (LOW_SUM_W + 2)'(gain_high_carry_shifted[LOW_SUM_W-1:0]);
+      high_part_q[0] <= gain_low_sum_q[PRODUCT_W-1:LOW_SUM_W];
+      high_part_q[1] <= gain_low_carry_q[PRODUCT_W-1:LOW_SUM_W];
+      high_part_q[2] <= gain_high_sum_shifted[PRODUCT_W-1:LOW_SUM_W];
+      high_part_q[3] <= gain_high_carry_shifted[PRODUCT_W-1:LOW_SUM_W];
       low_sum_late_q <= low_sum_q;
-      high_sum_q <= high_sum_part_q + high_carry_part_q + HIGH_SUM_W'(low_carry_q);
+      high_sum_q <= high_part_q[0] + high_part_q[1] + high_part_q[2] + high_part_q[3]
+          + HIGH_SUM_W'(low_carry_q);
     end
   end
 

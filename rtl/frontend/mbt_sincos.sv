@@ -182,23 +182,54 @@ module mbt_sincos
   // Stage 5: single rounding to the first-quadrant values
   // ---------------------------------------------------------------------------
   // The exact sum lies in 0 .. 2^24 - 1, so a 24-bit add is enough and the
-  // guard bits are dropped from it. Both sums are formed and the carry from
-  // the fraction bits picks one, which keeps it off the carry chain.
+  // guard bits are dropped from it. Only the low 17 bits of the entry meet
+  // the step. The upper 7 bits move by at most one, and both neighbours are
+  // formed a clock ahead, so the add that closes in this clock is 17 bits.
+  localparam int unsigned TOP_W = TABLE_W - STEP_W;
+
+  typedef logic [TOP_W-1:0] top_t;
+
+  top_t sine_top_up_q;
+  top_t sine_top_down_q;
+  top_t cosine_top_up_q;
+  top_t cosine_top_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sine_top_up_q     <= '0;
+      sine_top_down_q   <= '0;
+      cosine_top_up_q   <= '0;
+      cosine_top_down_q <= '0;
+    end else begin
+      sine_top_up_q     <= sine_q[2][TABLE_W-1:STEP_W] + top_t'(1);
+      sine_top_down_q   <= sine_q[2][TABLE_W-1:STEP_W] - top_t'(1);
+      cosine_top_up_q   <= cosine_q[2][TABLE_W-1:STEP_W] + top_t'(1);
+      cosine_top_down_q <= cosine_q[2][TABLE_W-1:STEP_W] - top_t'(1);
+    end
+  end
+
+  function automatic entry_t add_step(entry_t entry, top_t top_up, top_t top_down, step_t step,
+                                      logic carry_in);
+    logic [STEP_W:0] low;
+    top_t            top;
+    low = (STEP_W + 1)'(entry[STEP_W-1:0]) + (STEP_W + 1)'(step) + (STEP_W + 1)'(carry_in);
+    top = entry[TABLE_W-1:STEP_W];
+    if (low[STEP_W] && !step[STEP_W-1]) top = top_up;
+    if (!low[STEP_W] && step[STEP_W-1]) top = top_down;
+    return {top, low[STEP_W-1:0]};
+  endfunction
+
   entry_t                   sine_total;
-  entry_t                   sine_total_plain;
-  entry_t                   sine_total_carried;
   entry_t                   cosine_total;
-  entry_t                   cosine_total_plain;
-  entry_t                   cosine_total_carried;
   logic signed [SINE_W-1:0] sine_first_q;
   logic signed [SINE_W-1:0] cosine_first_q;
 
-  assign sine_total_plain = sine_q[3] + TABLE_W'($signed(sine_step_q));
-  assign sine_total_carried = sine_q[3] + TABLE_W'($signed(sine_step_q)) + TABLE_W'(1);
-  assign sine_total = sine_carry_in_q ? sine_total_carried : sine_total_plain;
-  assign cosine_total_plain = cosine_q[3] + TABLE_W'($signed(cosine_step_q));
-  assign cosine_total_carried = cosine_q[3] + TABLE_W'($signed(cosine_step_q)) + TABLE_W'(1);
-  assign cosine_total = cosine_carry_in_q ? cosine_total_carried : cosine_total_plain;
+  assign sine_total = add_step(
+      sine_q[3], sine_top_up_q, sine_top_down_q, sine_step_q, sine_carry_in_q
+  );
+  assign cosine_total = add_step(
+      cosine_q[3], cosine_top_up_q, cosine_top_down_q, cosine_step_q, cosine_carry_in_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
