@@ -243,11 +243,17 @@ def metric(peak, cfg):
 
 
 def fractional_bin(peak, cfg):
+    """Weighted mean of the window bins after the noise density is taken out of each."""
     m = cfg["window_half"]
-    den = peak["window"]
-    if m == 0 or den == 0:
+    if m == 0:
         return 0
-    num = sum(i * v for i, v in zip(range(-m, m + 1), peak["values"]))
+    k = cfg["inband_hi"] - cfg["inband_lo"] + 1 - (2 * m + 1)
+    rho = (peak["inband"] - peak["window"]) // k
+    floored = [max(0, v - rho) for v in peak["values"]]
+    den = sum(floored)
+    if den == 0:
+        return 0
+    num = sum(i * v for i, v in zip(range(-m, m + 1), floored))
     sh = max(0, den.bit_length() - 20)
     a = (128 * abs(num)) >> sh
     b = den >> sh
