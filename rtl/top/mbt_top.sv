@@ -296,23 +296,43 @@ module mbt_top
 
   mbt_holdover u_holdover (
       .clk_i,
-      .rst_ni      (rst_n),
-      .cfg_i       (holdover_cfg),
-      .cn0_i       (cn0_status),
-      .nco_status_i(nco_status),
-      .locked_i    (seq_locked),
-      .seed_i      (seed),
-      .hold_i      (hold),
-      .nco_cmd_o   (holdover_cmd),
-      .status_o    (holdover_status)
+      .rst_ni           (rst_n),
+      .cfg_i            (holdover_cfg),
+      .limit_lo_i       (frontend_cfg.limit_lo),
+      .limit_hi_i       (frontend_cfg.limit_hi),
+      .third_order_i    (track_cfg.pll_third_order),
+      .cn0_i            (cn0_status),
+      .nco_status_i     (nco_status),
+      .loop_rate_i      (track_status.loop_rate),
+      .loop_rate_valid_i(track_status.loop_rate_valid),
+      .owner_i          (owner),
+      .locked_i         (seq_locked),
+      .seed_i           (seed),
+      .hold_i           (hold),
+      .nco_cmd_o        (holdover_cmd),
+      .status_o         (holdover_status)
   );
 
-  // Measurement and records
+  // Measurement and records. A stop drops the interval in progress, as a
+  // restart does.
+  logic idle_q;
+  logic idle_entry;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= seq_state == SEQ_IDLE;
+    end
+  end
+
+  assign idle_entry = seq_state == SEQ_IDLE && !idle_q;
+
   mbt_meas u_meas (
       .clk_i,
       .rst_ni    (rst_n),
       .cfg_i     (meas_cfg),
-      .restart_i (flush),
+      .restart_i (flush || idle_entry),
       .set_i     (agc_set),
       .set_gain_i(agc_set_gain),
       .result_o  (meas_result)
@@ -357,6 +377,12 @@ module mbt_top
 
   `MBT_ASSERT(ready_low_in_reset_a, !rst_n |-> !pready_o, clk_i, rst_ni)
   `MBT_ASSERT(holdover_writes_only_in_holdover_a, holdover_cmd.valid |-> hold, clk_i, rst_n)
+
+  // A stop, from HOLDOVER and REACQUIRE as from any state
+  `MBT_ASSERT(idle_releases_nco_a, seq_state == SEQ_IDLE |-> owner == OWNER_HOST && !hold, clk_i,
+              rst_n)
+  `MBT_ASSERT(idle_no_loop_write_a,
+              seq_state == SEQ_IDLE |-> !track_cmd.valid && !holdover_cmd.valid, clk_i, rst_n)
 
 `ifndef SYNTHESIS
   // Bounds from HOLDOVER entry, counted in loop samples. The watch restarts
