@@ -31,17 +31,13 @@ module mbt_acq
   localparam int unsigned WINDOW_W = 40;
   localparam int unsigned INBAND_W = 48;
   localparam int unsigned EXCL_W = 22;
-  localparam int unsigned EXCL_ENTRIES = 4;
-  localparam int unsigned SEARCH_EXCL = EXCL_ENTRIES + 1;
-  localparam int unsigned INDEX_W = 11;
+  localparam int unsigned SEARCH_EXCL = 5;
   localparam int unsigned TAPS = 7;
   localparam int unsigned METRIC_W = 18;
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned MULT_W = OFFSET_W + 7;
   localparam int unsigned CAPTURE_W = BIN_W + 1;
   localparam int unsigned HANDOVER_CLOCKS = 64;
-  localparam int unsigned CHUNK_W = 24;
-  localparam int unsigned SUM_CHUNK_W = 16;
   localparam int unsigned DC_BIN = FFT_POINTS / 2;
 
   typedef enum logic [3:0] {
@@ -66,23 +62,12 @@ module mbt_acq
     MOVE_FINAL
   } move_kind_e;
 
-  typedef struct packed {
-    logic                       valid;
-    logic signed [OFFSET_W-1:0] offset;
-    logic [7:0]                 count;
-  } excl_entry_t;
-
   // 64 d + frac as a narrow add on d, since |frac| < 256
   function automatic logic signed [MULT_W-1:0] sixty_fourths(
       input logic signed [OFFSET_W:0] distance, input logic signed [FRAC_W-1:0] fraction);
     logic signed [OFFSET_W:0] whole;
     whole         = distance + (OFFSET_W + 1)'(fraction >>> 6);
     sixty_fourths = (MULT_W'(whole) << 6) | MULT_W'(fraction[5:0]);
-  endfunction
-
-  function automatic logic [2*FREQ_W-1:0] csa(
-      input logic [FREQ_W-1:0] a, input logic [FREQ_W-1:0] b, input logic [FREQ_W-1:0] c);
-    csa = {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
   endfunction
 
   acq_state_e state_q;
@@ -210,24 +195,16 @@ module mbt_acq
       .power_o       (bin_power)
   );
 
-  excl_entry_t                   excl_q       [EXCL_ENTRIES];
   logic        [SEARCH_EXCL-1:0] excl_valid;
-  logic signed [     EXCL_W-1:0] excl_lo_q    [ SEARCH_EXCL];
-  logic signed [     EXCL_W-1:0] excl_hi_q    [ SEARCH_EXCL];
+  logic signed [     EXCL_W-1:0] excl_lo      [SEARCH_EXCL];
+  logic signed [     EXCL_W-1:0] excl_hi      [SEARCH_EXCL];
   logic                          side_phase_q;
   logic                          peak_done;
   logic                          peak_found;
   logic        [      BIN_W-1:0] peak_bin;
   logic        [   WINDOW_W-1:0] window_power;
   logic        [   INBAND_W-1:0] inband_power;
-  logic        [    POWER_W-1:0] neighbours   [        TAPS];
-
-  always_comb begin
-    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-      excl_valid[e] = excl_q[e].valid;
-    end
-    excl_valid[EXCL_ENTRIES] = side_phase_q;
-  end
+  logic        [    POWER_W-1:0] neighbours   [       TAPS];
 
   mbt_peak_search #(
       .EXCL_ENTRIES(SEARCH_EXCL)
@@ -240,8 +217,8 @@ module mbt_acq
       .inband_lo_i   (cfg_i.inband_lo),
       .inband_hi_i   (cfg_i.inband_hi),
       .excl_valid_i  (excl_valid),
-      .excl_lo_i     (excl_lo_q),
-      .excl_hi_i     (excl_hi_q),
+      .excl_lo_i     (excl_lo),
+      .excl_hi_i     (excl_hi),
       .bin_valid_i   (bin_valid),
       .bin_i         (bin),
       .power_i       (bin_power),
@@ -319,41 +296,19 @@ module mbt_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Step order: 0, +1, -1, +2, -2 ... +S, -S
+  // Sweep and sideband position, and the plan of the next move
   // ---------------------------------------------------------------------------
+  // The plan runs freely from the step, sideband, best-line and offset
+  // registers. ST_ADVANCE and ST_SIDEBAND wait PLAN_DEPTH clocks after the last
+  // change of any of them before they use it.
+  localparam int unsigned PLAN_DEPTH = 3;
+
   logic        [         7:0] step_index_q;
   logic                       step_negative_q;
   logic        [OFFSET_W-1:0] step_magnitude_q;
   logic signed [OFFSET_W-1:0] nco_offset_q;
   logic signed [OFFSET_W-1:0] candidate_offset_q;
   logic        [         7:0] span;
-  logic                       last_step;
-  logic        [         7:0] next_index;
-  logic                       next_negative;
-  logic        [OFFSET_W-1:0] next_magnitude;
-
-  assign span      = narrow_q ? cfg_i.narrow_steps : cfg_i.span_steps;
-  assign last_step = (step_index_q == span) && (step_negative_q || (span == '0));
-
-  always_comb begin
-    next_index     = '0;
-    next_negative  = 1'b0;
-    next_magnitude = '0;
-    if (!last_step) begin
-      if (step_index_q == '0 || step_negative_q) begin
-        next_index     = step_index_q + 1'b1;
-        next_magnitude = step_magnitude_q + OFFSET_W'(cfg_i.step_bins);
-      end else begin
-        next_index     = step_index_q;
-        next_negative  = 1'b1;
-        next_magnitude = step_magnitude_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sideband steps: origin +1, -1, +2, -2 ... +D, -D, inside the span
-  // ---------------------------------------------------------------------------
   logic        [         7:0] side_k_q;
   logic                       side_negative_q;
   logic        [OFFSET_W-1:0] side_magnitude_q;
@@ -361,198 +316,117 @@ module mbt_acq
   logic        [   BIN_W-1:0] best_bin_q;
   logic        [        15:0] best_log2_q;
   logic signed [  FRAC_W-1:0] best_frac_q;
-  logic        [         8:0] side_next_k;
-  logic        [OFFSET_W-1:0] side_next_magnitude;
-  logic signed [ INDEX_W-1:0] origin_index;
-
-  always_comb begin
-    side_next_k = side_negative_q ? 9'(side_k_q) + 9'd1 : 9'(side_k_q);
-    side_next_magnitude = side_negative_q ? side_magnitude_q + OFFSET_W'(cfg_i.step_bins) :
-        side_magnitude_q;
-    origin_index = step_negative_q ? -$signed(INDEX_W'(step_index_q)) :
-        $signed(INDEX_W'(step_index_q));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Next-move plan, three register stages
-  // ---------------------------------------------------------------------------
-  // The plan runs freely from the step, sideband, best-line and offset
-  // registers. ST_ADVANCE and ST_SIDEBAND wait PLAN_DEPTH clocks after the last
-  // change of any of them before they use it, which keeps the span compare, the
-  // step add, the negate and the move subtract in separate clocks.
-  localparam int unsigned PLAN_DEPTH = 3;
-
-  logic                       plan_last_q;
-  logic        [         7:0] plan_index_q;
-  logic                       plan_negative_q;
-  logic        [OFFSET_W-1:0] plan_magnitude_q;
-  logic        [         7:0] plan_side_k_q;
-  logic        [OFFSET_W-1:0] plan_side_magnitude_q;
-  logic                       plan_side_done_q;
-  logic signed [ INDEX_W-1:0] plan_side_index_q;
-  logic signed [OFFSET_W-1:0] plan_origin_q;
-  logic                       plan_side_up_q;
-  logic signed [OFFSET_W-1:0] plan_offset_q;
-  logic signed [OFFSET_W-1:0] plan_side_offset_q;
-  logic                       plan_in_span_q;
-  logic signed [  OFFSET_W:0] move_next_q;
-  logic signed [  OFFSET_W:0] move_side_q;
-  logic signed [  OFFSET_W:0] move_best_q;
   logic        [         1:0] plan_wait_q;
   logic                       plan_ready;
-  logic        [ INDEX_W-1:0] plan_side_distance;
 
-  assign plan_side_distance = plan_side_index_q[INDEX_W-1] ? INDEX_W'(-plan_side_index_q) :
-      INDEX_W'(plan_side_index_q);
+  logic                       plan_last;
+  logic        [         7:0] plan_index;
+  logic                       plan_negative;
+  logic        [OFFSET_W-1:0] plan_magnitude;
+  logic signed [OFFSET_W-1:0] plan_offset;
+  logic        [         7:0] plan_side_k;
+  logic        [OFFSET_W-1:0] plan_side_magnitude;
+  logic                       plan_side_done;
+  logic                       plan_in_span;
+  logic signed [OFFSET_W-1:0] plan_side_offset;
+  logic signed [  OFFSET_W:0] move_next;
+  logic signed [  OFFSET_W:0] move_side;
+  logic signed [  OFFSET_W:0] move_best;
+
+  assign span       = narrow_q ? cfg_i.narrow_steps : cfg_i.span_steps;
   assign plan_ready = (plan_wait_q == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_last_q           <= 1'b0;
-      plan_index_q          <= '0;
-      plan_negative_q       <= 1'b0;
-      plan_magnitude_q      <= '0;
-      plan_side_k_q         <= '0;
-      plan_side_magnitude_q <= '0;
-      plan_side_done_q      <= 1'b0;
-      plan_side_index_q     <= '0;
-      plan_origin_q         <= '0;
-      plan_side_up_q        <= 1'b0;
-      plan_offset_q         <= '0;
-      plan_side_offset_q    <= '0;
-      plan_in_span_q        <= 1'b0;
-      move_next_q           <= '0;
-      move_side_q           <= '0;
-      move_best_q           <= '0;
-    end else begin
-      // Compare and step add
-      plan_last_q <= last_step;
-      plan_index_q <= next_index;
-      plan_negative_q <= next_negative;
-      plan_magnitude_q <= next_magnitude;
-      plan_side_k_q <= side_next_k[7:0];
-      plan_side_magnitude_q <= side_next_magnitude;
-      plan_side_done_q <= side_next_k > 9'(cfg_i.sideband_steps);
-      plan_side_index_q <= side_negative_q ? origin_index + $signed(
-          INDEX_W'(side_next_k)
-      ) : origin_index - $signed(
-          INDEX_W'(side_next_k)
-      );
-      plan_origin_q <= step_negative_q ? -$signed(step_magnitude_q) : $signed(step_magnitude_q);
-      plan_side_up_q <= side_negative_q;
-
-      // Signed offsets
-      plan_offset_q <= plan_negative_q ? -$signed(plan_magnitude_q) : $signed(plan_magnitude_q);
-      plan_side_offset_q <= plan_side_up_q ? plan_origin_q + $signed(
-          plan_side_magnitude_q
-      ) : plan_origin_q - $signed(
-          plan_side_magnitude_q
-      );
-      plan_in_span_q <= plan_side_distance <= INDEX_W'(span);
-
-      // Moves from the present NCO offset
-      move_next_q <= $signed(
-          (OFFSET_W + 1)'(plan_offset_q)
-      ) - $signed(
-          (OFFSET_W + 1)'(nco_offset_q)
-      );
-      move_side_q <= $signed(
-          (OFFSET_W + 1)'(plan_side_offset_q)
-      ) - $signed(
-          (OFFSET_W + 1)'(nco_offset_q)
-      );
-      move_best_q <= $signed((OFFSET_W + 1)'(best_line_q)) - $signed((OFFSET_W + 1)'(nco_offset_q));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Offset product q x bin_freq, serial carry-save then a chunked add
-  // ---------------------------------------------------------------------------
-  logic signed [  MULT_W-1:0] mult_q;
-  logic        [  FREQ_W-1:0] mcand_q;
-  logic        [  FREQ_W-1:0] psum_q;
-  logic        [  FREQ_W-1:0] pcarry_q;
-  logic        [         4:0] mult_iter_q;
-  logic        [         1:0] final_phase_q;
-  logic                       final_carry_q;
-  logic        [  FREQ_W-1:0] product_q;
-  logic                       product_done;
-  logic        [2*FREQ_W-1:0] mult_csa;
-  logic        [  FREQ_W-1:0] mult_term;
-  logic                       mult_sign_step;
-  logic        [   CHUNK_W:0] final_sum;
-
-  assign mult_sign_step = (32'(mult_iter_q) == MULT_W - 1);
-  assign mult_term = !mult_q[0] ? '0 : mult_sign_step ? ~mcand_q : mcand_q;
-  assign mult_csa = csa(psum_q, pcarry_q, mult_term);
-  assign product_done = (state_q == ST_PRODUCT) && (final_phase_q == 2'd3);
-
-  always_comb begin
-    case (final_phase_q)
-      2'd0: final_sum = {1'b0, psum_q[CHUNK_W-1:0]} + {1'b0, pcarry_q[CHUNK_W-1:0]};
-      2'd1:
-      final_sum = {1'b0, psum_q[2*CHUNK_W-1:CHUNK_W]} + {1'b0, pcarry_q[2*CHUNK_W-1:CHUNK_W]}
-                  + (CHUNK_W + 1)'(final_carry_q);
-      default:
-      final_sum = (CHUNK_W + 1)'(psum_q[FREQ_W-1:2*CHUNK_W]) + (CHUNK_W + 1)'(pcarry_q[FREQ_W-1:2*CHUNK_W])
-                  + (CHUNK_W + 1)'(final_carry_q);
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Status frequency F + offset, chunked in parallel with the capture
-  // ---------------------------------------------------------------------------
-  logic [   FREQ_W-1:0] freq_a_q;
-  logic [   FREQ_W-1:0] freq_b_q;
-  logic [   FREQ_W-1:0] freq_sum_q;
-  logic [          1:0] freq_phase_q;
-  logic                 freq_busy_q;
-  logic                 freq_carry_q;
-  logic [SUM_CHUNK_W:0] freq_chunk;
-
-  // Operands shift down a chunk per clock and the sum shifts in from the top,
-  // so the adder always works on the low 16 bits
-  assign freq_chunk = {1'b0, freq_a_q[SUM_CHUNK_W-1:0]} + {1'b0, freq_b_q[SUM_CHUNK_W-1:0]}
-      + (SUM_CHUNK_W + 1)'(freq_carry_q);
+  mbt_acq_plan u_plan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .step_bins_i     (cfg_i.step_bins),
+      .sideband_steps_i(cfg_i.sideband_steps),
+      .span_i          (span),
+      .step_index_i    (step_index_q),
+      .step_negative_i (step_negative_q),
+      .step_magnitude_i(step_magnitude_q),
+      .side_k_i        (side_k_q),
+      .side_negative_i (side_negative_q),
+      .side_magnitude_i(side_magnitude_q),
+      .nco_offset_i    (nco_offset_q),
+      .best_line_i     (best_line_q),
+      .last_o          (plan_last),
+      .index_o         (plan_index),
+      .negative_o      (plan_negative),
+      .magnitude_o     (plan_magnitude),
+      .offset_o        (plan_offset),
+      .side_k_o        (plan_side_k),
+      .side_magnitude_o(plan_side_magnitude),
+      .side_done_o     (plan_side_done),
+      .side_in_span_o  (plan_in_span),
+      .side_offset_o   (plan_side_offset),
+      .move_next_o     (move_next),
+      .move_side_o     (move_side),
+      .move_best_o     (move_best)
+  );
 
   // ---------------------------------------------------------------------------
   // Exclusion list
   // ---------------------------------------------------------------------------
-  // The slot is registered, since the list never changes on the clock
-  // before ST_JUDGE inserts into it.
-  logic [1:0] excl_slot;
-  logic [1:0] excl_slot_q;
+  logic excl_insert;
+  logic excl_age;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      excl_slot_q <= '0;
-    end else begin
-      excl_slot_q <= excl_slot;
-    end
-  end
+  assign excl_insert = (state_q == ST_JUDGE) && verifying_q && !verify_pass_q && !abort;
+  assign excl_age    = (state_q == ST_ADVANCE) && plan_ready && plan_last && !abort;
 
-  // Free entries rank lowest, then entries by count. The pairwise tournament
-  // keeps the lower index on a tie.
-  logic [8:0] excl_rank[EXCL_ENTRIES];
-  logic [1:0] excl_pair_low;
-  logic [1:0] excl_pair_high;
+  mbt_acq_exclusion u_exclusion (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .excl_bins_i    (cfg_i.excl_bins),
+      .excl_sweeps_i  (cfg_i.excl_sweeps),
+      .clear_i        (restart),
+      .insert_i       (excl_insert),
+      .insert_offset_i(candidate_offset_q),
+      .age_i          (excl_age),
+      .nco_offset_i   (nco_offset_q),
+      .best_valid_i   (side_phase_q),
+      .best_line_i    (best_line_q),
+      .valid_o        (excl_valid),
+      .lo_o           (excl_lo),
+      .hi_o           (excl_hi)
+  );
 
-  always_comb begin
-    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-      excl_rank[e] = excl_q[e].valid ? {1'b1, excl_q[e].count} : '0;
-    end
-    excl_pair_low = (excl_rank[1] < excl_rank[0]) ? 2'd1 : 2'd0;
-    excl_pair_high = (excl_rank[3] < excl_rank[2]) ? 2'd3 : 2'd2;
-    excl_slot      = (excl_rank[excl_pair_high] < excl_rank[excl_pair_low]) ? excl_pair_high :
-        excl_pair_low;
-  end
+  // ---------------------------------------------------------------------------
+  // NCO move product and status frequency
+  // ---------------------------------------------------------------------------
+  nco_cmd_t                 nco_cmd_q;
+  logic signed [MULT_W-1:0] move_q;
+  logic                     product_run;
+  logic                     product_done;
+  freq_t                    product;
+  logic                     sum_start;
+  logic                     freq_busy;
+  freq_t                    freq_sum;
+
+  assign product_run = (state_q == ST_PRODUCT) && !abort;
+  assign sum_start   = nco_cmd_q.valid && nco_cmd_q.mode == NCO_ADD;
+
+  mbt_acq_freq u_freq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .bin_freq_i    (cfg_i.bin_freq),
+      .run_i         (product_run),
+      .move_i        (move_q),
+      .product_done_o(product_done),
+      .product_o     (product),
+      .abort_i       (abort),
+      .sum_start_i   (sum_start),
+      .sum_base_i    (nco_status_i.freq),
+      .sum_add_i     (nco_cmd_q.freq),
+      .sum_busy_o    (freq_busy),
+      .sum_o         (freq_sum)
+  );
 
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
   logic        [       6:0] handover_q;
   acq_status_t              status_q;
-  nco_cmd_t                 nco_cmd_q;
   logic                     pending_candidate_q;
   logic        [ BIN_W-1:0] pending_bin_q;
   logic        [      15:0] pending_log2_q;
@@ -578,21 +452,7 @@ module mbt_acq
       step_magnitude_q    <= '0;
       nco_offset_q        <= '0;
       candidate_offset_q  <= '0;
-      mult_q              <= '0;
-      mcand_q             <= '0;
-      psum_q              <= '0;
-      pcarry_q            <= '0;
-      mult_iter_q         <= '0;
-      final_phase_q       <= '0;
-      final_carry_q       <= 1'b0;
-      product_q           <= '0;
-      freq_a_q            <= '0;
-      freq_b_q            <= '0;
-      freq_sum_q          <= '0;
-      freq_phase_q        <= '0;
-      freq_busy_q         <= 1'b0;
-      freq_carry_q        <= 1'b0;
-      excl_q              <= '{default: '0};
+      move_q              <= '0;
       handover_q          <= '0;
       status_q            <= '0;
       nco_cmd_q           <= '0;
@@ -629,29 +489,13 @@ module mbt_acq
         load_count_q <= load_count_q + 1'b1;
       end
 
-      // Status frequency adder, started by each add-mode write
-      if (nco_cmd_q.valid && nco_cmd_q.mode == NCO_ADD) begin
-        freq_a_q     <= nco_status_i.freq;
-        freq_b_q     <= nco_cmd_q.freq;
-        freq_busy_q  <= 1'b1;
-        freq_phase_q <= '0;
-        freq_carry_q <= 1'b0;
-      end else if (freq_busy_q) begin
-        freq_phase_q <= freq_phase_q + 1'b1;
-        freq_carry_q <= freq_chunk[SUM_CHUNK_W];
-        freq_a_q     <= freq_a_q >> SUM_CHUNK_W;
-        freq_b_q     <= freq_b_q >> SUM_CHUNK_W;
-        freq_sum_q   <= {freq_chunk[SUM_CHUNK_W-1:0], freq_sum_q[FREQ_W-1:SUM_CHUNK_W]};
-        if (freq_phase_q == 2'd3) begin
-          freq_busy_q <= 1'b0;
-        end
-      end
-      if (!freq_busy_q && !nco_write && pending_candidate_q && !abort) begin
+      // Candidate event once the status frequency is summed
+      if (!freq_busy && !nco_write && pending_candidate_q && !abort) begin
         pending_candidate_q  <= 1'b0;
         verifying_q          <= 1'b1;
         status_q.event_kind  <= side_phase_q ? ACQ_EV_SIDE_CANDIDATE : ACQ_EV_CANDIDATE;
         status_q.verifying   <= 1'b1;
-        status_q.freq        <= freq_sum_q;
+        status_q.freq        <= freq_sum;
         status_q.frac_bin    <= '0;
         status_q.peak_bin    <= pending_bin_q;
         status_q.peak_log2   <= pending_log2_q;
@@ -665,14 +509,11 @@ module mbt_acq
         status_q.verifying  <= 1'b0;
         verifying_q         <= 1'b0;
         pending_candidate_q <= 1'b0;
-        freq_busy_q         <= 1'b0;
       end else if (restart) begin
         side_phase_q         <= 1'b0;
         narrow_q             <= ctrl_i.narrow;
         verifying_q          <= 1'b0;
         pending_candidate_q  <= 1'b0;
-        freq_busy_q          <= 1'b0;
-        excl_q               <= '{default: '0};
         status_q.busy        <= 1'b1;
         status_q.verifying   <= 1'b0;
         status_q.sweep_count <= '0;
@@ -683,15 +524,10 @@ module mbt_acq
         move_kind_q          <= MOVE_STEP;
         if (ctrl_i.narrow) begin
           state_q <= ST_PRODUCT;
-          mult_q  <= '0;
+          move_q  <= '0;
         end else begin
           state_q <= ST_LOAD;
         end
-        mcand_q       <= FREQ_W'(cfg_i.bin_freq);
-        psum_q        <= '0;
-        pcarry_q      <= '0;
-        mult_iter_q   <= '0;
-        final_phase_q <= '0;
       end else begin
         case (state_q)
           ST_LOAD: begin
@@ -709,23 +545,9 @@ module mbt_acq
             state_q <= ST_CAPTURE;
           end
 
-          // Serial multiply, then three chunks of the final add
           ST_PRODUCT: begin
-            if (32'(mult_iter_q) < MULT_W) begin
-              mult_iter_q <= mult_iter_q + 1'b1;
-              psum_q      <= mult_csa[2*FREQ_W-1:FREQ_W];
-              pcarry_q    <= mult_csa[FREQ_W-1:0] | FREQ_W'(mult_sign_step && mult_q[0]);
-              mcand_q     <= mcand_q << 1;
-              mult_q      <= mult_q >>> 1;
-            end else begin
-              final_phase_q <= final_phase_q + 1'b1;
-              final_carry_q <= final_sum[CHUNK_W];
-              case (final_phase_q)
-                2'd0: product_q[CHUNK_W-1:0] <= final_sum[CHUNK_W-1:0];
-                2'd1: product_q[2*CHUNK_W-1:CHUNK_W] <= final_sum[CHUNK_W-1:0];
-                2'd2: product_q[FREQ_W-1:2*CHUNK_W] <= final_sum[FREQ_W-2*CHUNK_W-1:0];
-                default: state_q <= ST_WRITE;
-              endcase
+            if (product_done) begin
+              state_q <= ST_WRITE;
             end
           end
 
@@ -735,7 +557,7 @@ module mbt_acq
                 mode: NCO_ADD,
                 freq_en: 1'b1,
                 rate_en: 1'b0,
-                freq: product_q << 10,
+                freq: product << 10,
                 rate: '0
             };
             take_count_q <= '0;
@@ -788,19 +610,14 @@ module mbt_acq
           end
 
           ST_JUDGE: begin
-            plan_wait_q   <= 2'(PLAN_DEPTH);
-            mcand_q       <= FREQ_W'(cfg_i.bin_freq);
-            psum_q        <= '0;
-            pcarry_q      <= '0;
-            mult_iter_q   <= '0;
-            final_phase_q <= '0;
+            plan_wait_q <= 2'(PLAN_DEPTH);
             if (!verifying_q) begin
               if (candidate_pass_q) begin
                 candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
                 nco_offset_q       <= nco_offset_q + OFFSET_W'(peak_offset);
                 pending_bin_q      <= peak_bin;
                 pending_log2_q     <= metric_clamped;
-                mult_q             <= MULT_W'(peak_offset) <<< 6;
+                move_q             <= MULT_W'(peak_offset) <<< 6;
                 move_kind_q        <= MOVE_CANDIDATE;
                 state_q            <= ST_PRODUCT;
               end else begin
@@ -833,7 +650,7 @@ module mbt_acq
               pending_bin_q      <= peak_bin;
               pending_log2_q     <= metric_clamped;
               pending_frac_q     <= frac;
-              mult_q             <= sixty_fourths((OFFSET_W + 1)'(peak_offset), frac);
+              move_q             <= sixty_fourths((OFFSET_W + 1)'(peak_offset), frac);
               move_kind_q        <= MOVE_FINAL;
               state_q            <= ST_PRODUCT;
             end else begin
@@ -843,14 +660,7 @@ module mbt_acq
               status_q.peak_bin   <= peak_bin;
               status_q.peak_log2  <= metric_clamped;
               status_q.frac_bin   <= '0;
-              if (cfg_i.excl_sweeps != '0) begin
-                excl_q[excl_slot_q] <= '{
-                    valid: 1'b1,
-                    offset: candidate_offset_q,
-                    count: cfg_i.excl_sweeps
-                };
-              end
-              state_q <= side_phase_q ? ST_SIDEBAND : ST_ADVANCE;
+              state_q             <= side_phase_q ? ST_SIDEBAND : ST_ADVANCE;
             end
           end
 
@@ -858,22 +668,22 @@ module mbt_acq
           ST_SIDEBAND: begin
             if (!plan_ready) begin
               plan_wait_q <= plan_wait_q - 1'b1;
-            end else if (plan_side_done_q) begin
+            end else if (plan_side_done) begin
               candidate_offset_q <= best_line_q;
               pending_bin_q      <= best_bin_q;
               pending_log2_q     <= best_log2_q;
               pending_frac_q     <= best_frac_q;
-              mult_q             <= sixty_fourths(move_best_q, best_frac_q);
+              move_q             <= sixty_fourths(move_best, best_frac_q);
               move_kind_q        <= MOVE_FINAL;
               state_q            <= ST_PRODUCT;
             end else begin
-              side_k_q         <= plan_side_k_q;
+              side_k_q         <= plan_side_k;
               side_negative_q  <= !side_negative_q;
-              side_magnitude_q <= plan_side_magnitude_q;
+              side_magnitude_q <= plan_side_magnitude;
               plan_wait_q      <= 2'(PLAN_DEPTH);
-              if (plan_in_span_q) begin
-                nco_offset_q <= plan_side_offset_q;
-                mult_q       <= MULT_W'(move_side_q) <<< 6;
+              if (plan_in_span) begin
+                nco_offset_q <= plan_side_offset;
+                move_q       <= MULT_W'(move_side) <<< 6;
                 move_kind_q  <= MOVE_STEP;
                 state_q      <= ST_PRODUCT;
               end
@@ -884,23 +694,15 @@ module mbt_acq
             if (!plan_ready) begin
               plan_wait_q <= plan_wait_q - 1'b1;
             end else begin
-              if (plan_last_q) begin
+              if (plan_last) begin
                 status_q.event_kind  <= ACQ_EV_SWEEP_END;
                 status_q.sweep_count <= status_q.sweep_count + 1'b1;
-                for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-                  if (excl_q[e].valid) begin
-                    excl_q[e].count <= excl_q[e].count - 1'b1;
-                    if (excl_q[e].count <= 8'd1) begin
-                      excl_q[e].valid <= 1'b0;
-                    end
-                  end
-                end
               end
-              step_index_q     <= plan_index_q;
-              step_negative_q  <= plan_negative_q;
-              step_magnitude_q <= plan_magnitude_q;
-              nco_offset_q     <= plan_offset_q;
-              mult_q           <= MULT_W'(move_next_q) <<< 6;
+              step_index_q     <= plan_index;
+              step_negative_q  <= plan_negative;
+              step_magnitude_q <= plan_magnitude;
+              nco_offset_q     <= plan_offset;
+              move_q           <= MULT_W'(move_next) <<< 6;
               move_kind_q      <= MOVE_STEP;
               state_q          <= ST_PRODUCT;
             end
@@ -908,11 +710,11 @@ module mbt_acq
 
           ST_HANDOVER: begin
             handover_q <= handover_q + 1'b1;
-            if (32'(handover_q) >= HANDOVER_CLOCKS - 1 && !freq_busy_q) begin
+            if (32'(handover_q) >= HANDOVER_CLOCKS - 1 && !freq_busy) begin
               status_q.event_kind  <= ACQ_EV_VERIFIED;
               status_q.busy        <= 1'b0;
               status_q.verifying   <= 1'b0;
-              status_q.freq        <= freq_sum_q;
+              status_q.freq        <= freq_sum;
               status_q.frac_bin    <= pending_frac_q;
               status_q.peak_bin    <= pending_bin_q;
               status_q.peak_log2   <= pending_log2_q;
@@ -925,28 +727,6 @@ module mbt_acq
 
           default: ;
         endcase
-      end
-    end
-  end
-
-  // Exclusion ranges in bins of the current spectrum. The list and the NCO
-  // offset change at least a capture before the peak search reads the ranges,
-  // so two register stages cost nothing.
-  logic signed [EXCL_W-1:0] excl_centre_q[SEARCH_EXCL];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      excl_centre_q <= '{default: '0};
-      excl_lo_q     <= '{default: '0};
-      excl_hi_q     <= '{default: '0};
-    end else begin
-      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
-      end
-      excl_centre_q[EXCL_ENTRIES] <= EXCL_W'(best_line_q) - EXCL_W'(nco_offset_q) + EXCL_W'(DC_BIN);
-      for (int unsigned e = 0; e < SEARCH_EXCL; e++) begin
-        excl_lo_q[e] <= excl_centre_q[e] - EXCL_W'(cfg_i.excl_bins);
-        excl_hi_q[e] <= excl_centre_q[e] + EXCL_W'(cfg_i.excl_bins);
       end
     end
   end
@@ -979,17 +759,15 @@ module mbt_acq
               clk_i, rst_ni)
   `MBT_ASSERT(engines_exclusive_a, !(fft_busy && accum_busy), clk_i, rst_ni)
   `MBT_ASSERT(decision_engine_idle_a, interp_busy |-> !fft_busy && !accum_busy, clk_i, rst_ni)
-  for (genvar e = 0; e < EXCL_ENTRIES; e++) begin : g_excl_check
-    `MBT_ASSERT(excl_count_live_a, excl_q[e].valid |-> excl_q[e].count != '0, clk_i, rst_ni)
+  for (genvar e = 0; e < SEARCH_EXCL - 1; e++) begin : g_excl_check
     `MBT_ASSERT(excl_kept_while_verifying_a,
                 verifying_q && $past(verifying_q) && $past(excl_valid[e]) |-> excl_valid[e], clk_i,
                 rst_ni)
   end
   `MBT_ASSERT(
-      excl_one_insert_a,
-      (status_q.event_kind == ACQ_EV_REJECTED || status_q.event_kind == ACQ_EV_SIDE_REJECTED) && cfg_i.excl_sweeps != '0 |-> excl_q[$past
-      (excl_slot_q)].valid, clk_i, rst_ni)
-  `MBT_ASSERT(excl_slot_settled_a, state_q == ST_JUDGE |-> excl_slot_q == excl_slot, clk_i, rst_ni)
+      insert_on_reject_a,
+      excl_insert |=> status_q.event_kind == ACQ_EV_REJECTED || status_q.event_kind == ACQ_EV_SIDE_REJECTED,
+      clk_i, rst_ni)
   `MBT_ASSERT(
       plan_settled_a,
       (state_q == ST_ADVANCE || state_q == ST_SIDEBAND) && plan_ready |-> nco_offset_q == $past
