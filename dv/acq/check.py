@@ -236,8 +236,21 @@ def main():
                   f"{cfg['span_steps']} steps each side")
             if found < required:
                 errors += 1
-        elif failures:
+        elif failures and opts.test != "silent":
             errors += failures
+
+        if opts.test == "silent":
+            sets = np.array(read_rows(out / "sets.txt", 3), dtype=np.int64)
+            verified = [e for e in events if e[2] == acq.EV_VERIFIED]
+            print(f"silent: {len(sets)} sets logged, {np.count_nonzero(sets[:, 1:])} nonzero "
+                  f"sample parts, {len(verified)} verified with frac_bin "
+                  f"{[e[4] for e in verified]}")
+            if len(sets) == 0 or np.any(sets[:, 1:]):
+                print("silent: the input is not all zero, so the floor case is not reached")
+                errors += 1
+            if not verified or any(e[4] != 0 for e in verified):
+                print("silent: a window on the floor must verify with frac_bin 0")
+                errors += 1
 
         if opts.test == "hump":
             rejected = [e for e in events if e[2] == acq.EV_REJECTED]

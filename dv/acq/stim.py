@@ -52,9 +52,9 @@ def span_limits(cfg, steps):
 
 
 def trial_line(seed, offset_bins, cn0, rate_hz=0.0, phase=0.0, hump=None, cancel_at=-1,
-               restart_at=-1, narrow=0, centre_hz=CENTRE_HZ, loop_rate=LOOP_RATE):
+               restart_at=-1, narrow=0, centre_hz=CENTRE_HZ, loop_rate=LOOP_RATE, noise=NOISE_SIGMA):
     bin_hz = loop_rate / acq.POINTS
-    amplitude = NOISE_SIGMA * np.sqrt(2.0 * 10.0 ** (cn0 / 10.0) / loop_rate)
+    amplitude = noise * np.sqrt(2.0 * 10.0 ** (cn0 / 10.0) / loop_rate)
     freq = acq.hz_to_freq_word(centre_hz + offset_bins * bin_hz)
     rate = acq.rate_word(rate_hz)
     phase_word = int(phase * 2**64) % 2**64
@@ -64,7 +64,7 @@ def trial_line(seed, offset_bins, cn0, rate_hz=0.0, phase=0.0, hump=None, cancel
         hump_offset = acq.hz_to_freq_word(hump["offset_bins"] * bin_hz)
         hump_gain = NOISE_SIGMA * np.sqrt(2.0 * 10.0 ** (hump["cn0"] / 10.0) / loop_rate)
     return (f"{seed} {freq} {rate} {phase_word} {hump_offset} {cancel_at} {restart_at} {narrow} "
-            f"{amplitude:.6f} {NOISE_SIGMA:.6f} {hump_gain:.6f}")
+            f"{amplitude:.6f} {noise:.6f} {hump_gain:.6f}")
 
 
 def hump_waveform(width_hz, generator, length=1 << 16):
@@ -161,6 +161,15 @@ def build(test, seed):
         expect["hump_wave"] = np.ones(1, dtype=complex)
         trials.append(trial_line(seed, 614.0, 60.0, phase=rng.uniform(), hump=hump))
         expect["trials"].append({"offset_bins": 614.0, "hump": hump})
+    elif test == "silent":
+        # No carrier and no noise: every bin is zero and the window lies on the floor, and a
+        # narrow in-band range with a wide verify window lets the first centre verify
+        cfg["inband_lo"] = 300
+        cfg["inband_hi"] = 724
+        cfg["verify_window"] = 255
+        cfg["trial_sets"] = 60_000
+        trials.append(trial_line(seed, 0.0, 0.0, noise=0.0))
+        expect["trials"].append({"offset_bins": 0.0, "silent": 1})
     elif test == "narrow":
         rate = acq.rate_word(2000.0)
         nco_hz = CENTRE_HZ + 3000.0
