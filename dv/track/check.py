@@ -5,6 +5,7 @@ import argparse
 import bisect
 import json
 import math
+import statistics
 import sys
 from pathlib import Path
 
@@ -14,6 +15,8 @@ from mbt_model import track  # noqa: E402
 # The target is on the RMS phase error, so 10% of the RMS is 0.81 to 1.21 of the variance
 RMS_TOLERANCE = 0.10
 MAX_SHOWN = 12
+STATUS_FIELDS = 10
+WRITE_FIELDS = 12
 
 
 class Failure(Exception):
@@ -94,8 +97,8 @@ def replay(out, expect):
         print("replay not run: this run did not trace its sums")
         return []
     sums = read_rows(out / "sums.txt", 7)
-    writes = read_rows(out / "writes.txt", 10)
-    status = read_rows(out / "status.txt", 8)
+    writes = read_rows(out / "writes.txt", WRITE_FIELDS)
+    status = read_rows(out / "status.txt", STATUS_FIELDS)
     schedule = (LimitSchedule if expect["test"] == "track_limits" else Schedule)(expect["events"])
     loop = track.Loop(cfg)
     agc = track.Agc(cfg) if cfg.get("use_agc") else None
@@ -146,13 +149,28 @@ def replay(out, expect):
         problems.append(f"{len(writes)} writes, model {len(expected_writes)}")
     print(f"writes: {min(len(writes), len(expected_writes))} compared, {mismatches} differ")
 
+    # loop rate: pulsed with every third-order PLL write, with its rate
+    rate_mismatches = 0
+    pulses = 0
+    for index, (report, got) in enumerate(zip(reports, writes)):
+        want = (1, report["loop_rate"]) if "loop_rate" in report else (0, None)
+        pulses += want[0]
+        if got[10] != want[0] or (want[0] and got[11] != want[1]):
+            rate_mismatches += 1
+            if rate_mismatches <= MAX_SHOWN:
+                problems.append(f"write {index} at sample {got[1]}: loop_rate_valid {got[10]} "
+                                f"loop_rate {got[11]}, model {want[0]} {want[1]}")
+    print(f"loop rate: {pulses} pulses expected with the writes, {rate_mismatches} writes differ")
+
     # status after each update, taken just before the next sum comes out
     status_cycles = [row[0] for row in status]
     status_mismatches = 0
     compared = 0
+    held_rate = 0
     for index, report in enumerate(reports):
         if index >= len(writes):
             break
+        held_rate = report.get("loop_rate", held_rate)
         first = bisect.bisect_left(status_cycles, report["sum_cycle"])
         last = bisect.bisect_left(status_cycles, report["next_sum_cycle"])
         if last == 0 or not report["quiet"]:
@@ -160,11 +178,11 @@ def replay(out, expect):
         row = status[last - 1]
         compared += 1
         fields = {"fll_converged": row[2], "handover_done": row[3], "pll_locked": row[4],
-                  "lock_metric": row[6], "phase_error": row[7]}
+                  "lock_metric": row[6], "phase_error": row[7], "loop_rate": row[9]}
         wanted = {"fll_converged": int(report["fll_converged"]),
                   "handover_done": int(report["handover_done"] and report["mode"] == track.TRK_PLL),
                   "pll_locked": int(report["pll_locked"]), "lock_metric": report["lock_metric"],
-                  "phase_error": report["phase_error"]}
+                  "phase_error": report["phase_error"], "loop_rate": held_rate}
         wrong = [f"{key} {fields[key]} (model {wanted[key]})" for key in fields if fields[key] != wanted[key]]
         sat_seen = any(r[5] for r in status[first:last])
         if sat_seen != report["sat"]:
@@ -230,8 +248,8 @@ def outcome(out, expect):
     cfg = expect["cfg"]
     test = expect["test"]
     stats = read_stats(out / "phase_stats.txt")
-    status = read_rows(out / "status.txt", 8)
-    writes = read_rows(out / "writes.txt", 10)
+    status = read_rows(out / "status.txt", STATUS_FIELDS)
+    writes = read_rows(out / "writes.txt", WRITE_FIELDS)
     problems = []
     error_hz = hz(stats["nco_freq"] - stats["carrier_freq"])
     last = status[-1] if status else None
@@ -281,7 +299,9 @@ def outcome(out, expect):
     if test == "track_limits":
         problems += limit_checks(expect, writes, status)
     if "doppler" in expect:
-        problems += doppler_checks(expect, stats, writes, status)
+        problems += doppler_checks(out, expect, stats, writes, status)
+    if "entry" in expect:
+        problems += entry_checks(out, expect, stats, writes, status)
     if test.startswith("agc"):
         agc_rows = read_rows(out / "agc.txt", 21)
         powers = []
@@ -339,11 +359,41 @@ def limit_checks(expect, writes, status):
     return problems
 
 
+# The mean of the loop phase error is taken as if sums 0.1 s apart were independent
+CORRELATION_SUMS = 100
+
 # phase_error is Q1.15 of pi, so a quarter turn is 2^14
 QUARTER_TURN_Q15 = 1 << 14
 
 
-def doppler_checks(expect, stats, writes, status):
+def read_phase_sums(out):
+    path = out / "phase_sums.txt"
+    if not path.exists():
+        raise Failure(f"missing {path.name}")
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 3:
+            raise Failure(f"{path.name}:{number}: {len(words)} fields, expected 3")
+        rows.append((int(words[0]), int(words[1]), float(words[2])))
+    return rows
+
+
+def slips(phase_sums, start):
+    """Slips of the unwrapped phase error per sum from the first sum ending at or after start."""
+    counted = [mean for sample, _, mean in phase_sums if sample >= start]
+    if not counted:
+        return None, 0
+    turns = [round(mean) for mean in counted]
+    return sum(1 for a, b in zip(turns, turns[1:]) if a != b), len(counted)
+
+
+def handover_end(status, pll_start):
+    done = next((row[1] for row in status if row[3] and row[1] >= pll_start), None)
+    return done
+
+
+def doppler_checks(out, expect, stats, writes, status):
     plan = expect["doppler"]
     test = expect["test"]
     problems = []
@@ -373,7 +423,21 @@ def doppler_checks(expect, stats, writes, status):
             problems.append(f"the rate step at sample {hold_from} is not inside the handover "
                             f"(PLL from {plan['pll_start']}, handover_done at {done})")
 
-    # cycle slips, from the carrier and NCO phases of the testbench
+    # cycle slips from the end of the handover, on the unwrapped error per sum
+    end = handover_end(status, plan["pll_start"])
+    if end is None:
+        problems.append("handover_done never set, so no slip count")
+    else:
+        phase_sums = read_phase_sums(out)
+        count, sums = slips(phase_sums, end)
+        whole, _ = slips(phase_sums, plan["pll_start"])
+        print(f"{test}: {count} slips over {sums} sums from the end of the handover at sample {end} "
+              f"({whole} from the PLL start), slip criterion of the design "
+              f"{plan['criterion_turn']:.3f} turn (below 0.25)")
+        if count is None or count != 0:
+            problems.append(f"{count} cycle slips after the end of the handover at sample {end}")
+
+    # peak phase error from the hold start, from the carrier and NCO phases of the testbench
     if stats["count"] <= 0:
         problems.append("no phase error measured after the hold start")
     peak = stats["peak"]
@@ -409,6 +473,94 @@ def doppler_checks(expect, stats, writes, status):
                             f"by more than {allowed:.0f}")
         if int(stats["carrier_rate"]) != want:
             problems.append(f"carrier rate {int(stats['carrier_rate'])} at the end, stimulus {want}")
+    return problems
+
+
+def coefficient_value(word):
+    """Decoded register value m * 2^-s."""
+    word &= 0xFFFFFFFF
+    return track.wrap(word >> 6, 26) * 2.0 ** -(word & 63)
+
+
+def entry_checks(out, expect, stats, writes, status):
+    """PLL entered from the FLL without a load, at a given handover length."""
+    cfg = expect["cfg"]
+    plan = expect["entry"]
+    test = expect["test"]
+    problems = []
+    pll_start = plan["pll_start"]
+    k = cfg["pll_sum_log2"]
+    fll_writes = [row for row in writes if row[1] < pll_start]
+    pll_writes = [row for row in writes if row[1] >= pll_start]
+    if not fll_writes or not pll_writes:
+        return [f"{len(fll_writes)} FLL and {len(pll_writes)} PLL writes"]
+
+    # the rate the FLL leaves, and the first PLL write
+    sums = read_rows(out / "sums.txt", 7)
+    first_sum = next((row for row in sums if row[1] >= pll_start + (1 << k) - 1), None)
+    if first_sum is None:
+        return ["no PLL sum"]
+    z, _ = track.angle(first_sum[4], first_sum[5])
+    last_fll, first_pll = fll_writes[-1], pll_writes[0]
+    left_hz_s = track.rate_word_to_hz_s(last_fll[7])
+    carried = last_fll[6] + last_fll[7] * cfg["ratio"] * (1 << k)
+    step = first_pll[6] - carried
+    want_step = track.coefficient(cfg["pll_c1"], z) + track.coefficient(cfg["pll_c2"], z)
+    print(f"{test}: the FLL left {left_hz_s:+.2f} Hz/s (carrier {plan['rate_hz_s']:+.1f} Hz/s), "
+          f"first PLL write {hz(step):+.4f} Hz from the FLL's ramp (terms of its sum "
+          f"{hz(want_step):+.4f} Hz), rate {track.rate_word_to_hz_s(first_pll[7]):+.2f} Hz/s")
+    if step != want_step:
+        problems.append(f"first PLL write is {step} from the frequency the FLL ramp reached, "
+                        f"not the PLL terms {want_step}")
+    if cfg["pll_third_order"]:
+        # rho carries over with its fraction, so the written rate is within one LSB
+        want_rate = last_fll[7] + track.coefficient(cfg["pll_c3"], z) / 65536.0
+        if abs(first_pll[7] - want_rate) > 1.0:
+            problems.append(f"first PLL rate {first_pll[7]}, not the FLL's {last_fll[7]} "
+                            f"plus the rate term ({want_rate:.1f})")
+    else:
+        moving = [row for row in pll_writes if row[7] != 0]
+        print(f"{test}: {len(moving)} of {len(pll_writes)} second-order PLL writes with a nonzero rate")
+        if moving:
+            problems.append(f"{len(moving)} second-order PLL writes carry a rate, first at sample "
+                            f"{moving[0][1]} rate {moving[0][7]}")
+
+    # lock held from the settle point
+    settle = plan["settle_from"]
+    locked = [row for row in status if row[4] and row[1] >= pll_start]
+    first_lock = locked[0][1] if locked else None
+    drops = [row for row in status if first_lock is not None and row[1] > first_lock and not row[4]]
+    print(f"{test}: PLL from sample {pll_start}, pll_locked first at {first_lock}, "
+          f"{len(drops)} unlocked status rows after that")
+    if first_lock is None or first_lock > settle:
+        problems.append(f"pll_locked not set by sample {settle} (first at {first_lock})")
+    if drops:
+        problems.append(f"pll_locked cleared at sample {drops[0][1]} after locking")
+
+    # slips from the end of the handover, or from the settle point while it lasts
+    end = handover_end(status, pll_start)
+    start = end if end is not None else settle
+    phase_sums = read_phase_sums(out)
+    count, counted = slips(phase_sums, start)
+    print(f"{test}: {count} slips over {counted} sums from sample {start} "
+          f"({'end of the handover' if end is not None else 'settle point, handover still on'})")
+    if count is None or count != 0:
+        problems.append(f"{count} cycle slips from sample {start}")
+
+    # static phase error r / wn^2, which is r T / c2 with the register's c2
+    tail = [mean for sample, mode, mean in phase_sums if sample >= settle and mode == track.TRK_PLL]
+    if not tail:
+        return problems + ["no PLL sums after the settle point"]
+    mean = float(sum(tail)) / len(tail) - round(tail[0])
+    c2 = coefficient_value(cfg["pll_c2"]) * (track.F_ADC / 2**24)
+    period = (1 << k) / plan["loop_rate"]
+    want = 0.0 if cfg["pll_third_order"] else plan["rate_hz_s"] * period / c2
+    spread = statistics.pstdev(tail) * math.sqrt(CORRELATION_SUMS / len(tail))
+    allowed = plan["static_tolerance"] * abs(want) + plan["static_floor_turn"] + 4.0 * spread
+    print(f"{test}: mean phase error {mean:+.5f} turn over {len(tail)} sums from sample {settle}, "
+          f"expected {want:+.5f} turn (allowed +/- {allowed:.5f})")
+    if abs(mean - want) > allowed:
+        problems.append(f"mean phase error {mean:+.5f} turn, expected {want:+.5f} +/- {allowed:.5f}")
     return problems
 
 

@@ -114,9 +114,9 @@ def limits(cfg, events, expect, design, rng):
 
 
 # Doppler through the FLL-to-PLL handover, third-order PLL at 50 dB-Hz. The ramp
-# uses the main-path 40 Hz loop at M = 1024 (Bn T = 0.041). Without the FLL term
-# a 2 kHz/s step moves that loop by 0.44 turn in the discrete loop model, so the
-# step test widens to 100 Hz at M = 256, where the model peaks at 0.07 turn.
+# uses the main-path 40 Hz loop at M = 1024 (Bn T = 0.041). A 2 kHz/s rate step
+# is far beyond what that loop takes without the FLL term, so the step test
+# widens to 100 Hz at M = 256.
 DOPPLER_TESTS = {
     "ramp_5k_third": {"offset": 200.0, "rate": 5000.0, "step_to": None, "pll_bn": 40.0,
                       "fll_k": 8, "pll_k": 10, "handover": 32, "samples": 1_000_000},
@@ -130,12 +130,22 @@ DOPPLER_STEP_DELAY = 12_000
 # the mean written rate over the last writes must be within 1% of the ramp
 DOPPLER_RATE_TOLERANCE = 0.01
 DOPPLER_RATE_WRITES = 64
+DOPPLER_CN0 = 50.0
+
+# Peak phase error of the third-order prototype for a unit rate step, times dr / wn^2
+RATE_STEP_PEAK = 0.336
+SLIP_LIMIT_TURN = 0.25
+
+
+def slip_criterion(bn, cn0, dynamic_turn):
+    """Peak dynamic error plus three times the RMS phase noise, in turns."""
+    return dynamic_turn + 3.0 * np.sqrt(bn / 10.0 ** (cn0 / 10.0)) / (2.0 * np.pi)
 
 
 def doppler(test, cfg, events, expect, design, rng):
     plan = DOPPLER_TESTS[test]
     loop_rate, tau = design["loop_rate"], design["tau"]
-    carrier(cfg, plan["offset"], 50.0, loop_rate, rng)
+    carrier(cfg, plan["offset"], DOPPLER_CN0, loop_rate, rng)
     cfg["carrier_rate"] = track.rate_word(plan["rate"])
     cfg["nco_freq"] = track.hz_to_freq_word(CENTRE_HZ)
     cfg["nco_rate"] = 0
@@ -161,6 +171,13 @@ def doppler(test, cfg, events, expect, design, rng):
         events.append((hold_from, "carrier_rate", track.rate_word(plan["step_to"]), "-"))
         final_rate = plan["step_to"]
     cfg["measure_from"] = hold_from
+    # the FLL hands a constant rate over, so only a rate step adds a dynamic error
+    dynamic = 0.0
+    if plan["step_to"] is not None:
+        dynamic = RATE_STEP_PEAK * abs(plan["step_to"] - plan["rate"]) / pll["wn"] ** 2
+    criterion = slip_criterion(plan["pll_bn"], DOPPLER_CN0, dynamic)
+    if criterion >= SLIP_LIMIT_TURN:
+        raise SystemExit(f"{test}: the design fails the slip criterion ({criterion:.3f} turn)")
     expect["doppler"] = {
         "pll_start": DOPPLER_PLL_START,
         "handover_end": DOPPLER_PLL_START + plan["handover"] * (1 << plan["pll_k"]),
@@ -171,11 +188,64 @@ def doppler(test, cfg, events, expect, design, rng):
         "rate_tolerance": DOPPLER_RATE_TOLERANCE,
         "rate_writes": DOPPLER_RATE_WRITES,
         "slip_limit_rad": 0.5 * np.pi,
+        "criterion_turn": criterion,
     }
     # the last write carries the proportional term of one noisy sum, so allow
     # four sigma of c1 times the phase noise of a sum
     sum_sigma_turn = 1.0 / (2.0 * np.pi * np.sqrt(2.0 * 10.0**5.0 * pll_period))
     expect["final_hz"] = 4.0 * pll["c"][0] * sum_sigma_turn
+    expect["locked"] = True
+
+
+# PLL entered from the FLL without a load, at 1 MSPS with M = 1024 and Bn = 10 Hz.
+# The ramp of 40 Hz/s is about half the second-order hold-in at 10 Hz. The
+# third-order loop with a handover that never ends has a slow real pole, so the
+# static error is measured from 1 s after the PLL start.
+ENTRY_PLL_START = 488 * 1024
+ENTRY_SETTLE = 1_000_000
+ENTRY_SAMPLES = 2_000_000
+ENTRY_OFFSET_HZ = 100.0
+ENTRY_RAMP_HZ_S = 40.0
+ENTRY_CN0 = 50.0
+HANDOVER_MAX = 65535
+ENTRY_TESTS = {
+    f"pll{order}_entry_{kind}_{length}": (order, kind, length)
+    for order in (2, 3) for kind in ("static", "ramp") for length in ("h0", "hmax")
+}
+
+
+def entry(test, cfg, events, expect, design, rng):
+    order, kind, length = ENTRY_TESTS[test]
+    loop_rate, tau = design["loop_rate"], design["tau"]
+    rate = ENTRY_RAMP_HZ_S if kind == "ramp" else 0.0
+    carrier(cfg, ENTRY_OFFSET_HZ, ENTRY_CN0, loop_rate, rng)
+    cfg["carrier_rate"] = track.rate_word(rate)
+    cfg["nco_freq"] = track.hz_to_freq_word(CENTRE_HZ)
+    cfg["nco_rate"] = 0
+    cfg["pll_sum_log2"] = 10
+    cfg["pll_third_order"] = int(order == 3)
+    cfg["handover_updates"] = HANDOVER_MAX if length == "hmax" else 0
+    pll_period = 1024 / loop_rate
+    pll = ld.design(BN, pll_period, tau, order=order)
+    design["pll"], design["pll_period"] = pll, pll_period
+    cfg.update(ld.registers(pll, fll=False))
+    cfg["samples"] = ENTRY_SAMPLES
+    events.append((0, "mode", track.TRK_FLL, "load"))
+    events.append((ENTRY_PLL_START, "mode", track.TRK_PLL, "-"))
+    dynamic = 0.0 if order == 3 else rate / pll["wn"] ** 2
+    criterion = slip_criterion(BN, ENTRY_CN0, dynamic)
+    if criterion >= SLIP_LIMIT_TURN:
+        raise SystemExit(f"{test}: the ramp is outside the hold-in ({criterion:.3f} turn)")
+    expect["entry"] = {
+        "pll_start": ENTRY_PLL_START,
+        "settle_from": ENTRY_PLL_START + ENTRY_SETTLE,
+        "rate_hz_s": rate,
+        "loop_rate": loop_rate,
+        "criterion_turn": criterion,
+        # the register coefficients and the last transient, on top of the noise of the mean
+        "static_tolerance": 0.05,
+        "static_floor_turn": 0.003,
+    }
     expect["locked"] = True
 
 
@@ -292,6 +362,8 @@ def build(test, seed):
             limits(cfg, events, expect, design, rng)
         elif test in DOPPLER_TESTS:
             doppler(test, cfg, events, expect, design, rng)
+        elif test in ENTRY_TESTS:
+            entry(test, cfg, events, expect, design, rng)
         else:
             raise SystemExit(f"unknown test {test}")
 

@@ -94,11 +94,16 @@ module tb_track #(
   longint nco_freq;
   longint nco_rate;
 
-  // Phase error statistics
+  // Phase error statistics, and the unwrapped error in turns averaged over each sum
   real error_sum;
   real error_square_sum;
   real error_peak;
   longint unsigned error_count;
+  real unwrapped_turns;
+  real previous_cycles;
+  bit unwrap_started;
+  real sum_phase;
+  int unsigned sum_phase_count;
 
   // Files
   int event_file;
@@ -106,6 +111,7 @@ module tb_track #(
   int sum_log;
   int status_log;
   int agc_log;
+  int phase_log;
 
   function automatic string path(string name);
     return {out_dir, "/", name};
@@ -293,19 +299,42 @@ module tb_track #(
 
   // Output capture and checks
   track_status_t status_q;
+  rate_t loop_rate_q;
+  int unsigned loop_rate_pulses;
   always @(posedge clk) begin
     if (rst_n) begin
       if (nco_cmd.valid) begin
         writes_seen++;
         pending.push_back('{due: sample_index + 1 + nco_delay, cmd: nco_cmd});
-        $fdisplay(write_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, sample_index,
-                  track_ctrl.mode, nco_cmd.mode, nco_cmd.freq_en, nco_cmd.rate_en,
-                  longint'(nco_cmd.freq), longint'(nco_cmd.rate), nco_freq, nco_rate);
+        $fdisplay(write_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                  sample_index, track_ctrl.mode, nco_cmd.mode, nco_cmd.freq_en, nco_cmd.rate_en,
+                  longint'(nco_cmd.freq), longint'(nco_cmd.rate), nco_freq, nco_rate,
+                  track_status.loop_rate_valid, longint'(track_status.loop_rate));
       end
+
+      // loop rate, a pulse only with a third-order PLL write and held between pulses
+      if (track_status.loop_rate_valid) begin
+        checks++;
+        loop_rate_pulses++;
+        if (!nco_cmd.valid || track_ctrl.mode != TRK_PLL || !track_cfg.pll_third_order
+            || track_status.loop_rate != nco_cmd.rate) begin
+          if (errors < 20)
+            $error("sample %0d: loop_rate_valid with write %0d, mode %0d, third order %0d, loop_rate %0d, written rate %0d",
+                   sample_index, nco_cmd.valid, track_ctrl.mode, track_cfg.pll_third_order,
+                   longint'(track_status.loop_rate), longint'(nco_cmd.rate));
+          errors++;
+        end
+      end else if (track_status.loop_rate != loop_rate_q) begin
+        if (errors < 20)
+          $error("sample %0d: loop_rate moved from %0d to %0d without loop_rate_valid",
+                 sample_index, longint'(loop_rate_q), longint'(track_status.loop_rate));
+        errors++;
+      end
+      loop_rate_q <= track_status.loop_rate;
       if (track_status != status_q || track_status.integrator_sat)
         $fdisplay(
             status_log,
-            "%0d %0d %0d %0d %0d %0d %0d %0d",
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
             cycle,
             sample_index,
             track_status.fll_converged,
@@ -313,7 +342,9 @@ module tb_track #(
             track_status.pll_locked,
             track_status.integrator_sat,
             longint'(track_status.lock_metric),
-            longint'(track_status.phase_error)
+            longint'(track_status.phase_error),
+            track_status.loop_rate_valid,
+            longint'(track_status.loop_rate)
         );
       status_q <= track_status;
       if (sum.valid) begin
@@ -491,6 +522,15 @@ module tb_track #(
     real z_im;
     cycles = phase_cycles(carrier_phase - nco_phase);
     angle  = TWO_PI * cycles;
+    if (!unwrap_started) begin
+      unwrapped_turns = cycles;
+      unwrap_started  = 1'b1;
+    end else begin
+      unwrapped_turns += cycles - previous_cycles - $floor(cycles - previous_cycles + 0.5);
+    end
+    previous_cycles = cycles;
+    sum_phase += unwrapped_turns;
+    sum_phase_count++;
     if (sample_index >= measure_from) begin
       error_sum += angle;
       error_square_sum += angle * angle;
@@ -546,6 +586,11 @@ module tb_track #(
     sums_expected = 0;
     writes_expected = 0;
     have_spare = 1'b0;
+    unwrap_started = 1'b0;
+    sum_phase = 0.0;
+    sum_phase_count = 0;
+    loop_rate_q = '0;
+    loop_rate_pulses = 0;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
@@ -585,11 +630,18 @@ module tb_track #(
     sum_log = $fopen(path("sums.txt"), "w");
     status_log = $fopen(path("status.txt"), "w");
     agc_log = $fopen(path("agc.txt"), "w");
+    phase_log = $fopen(path("phase_sums.txt"), "w");
     read_event();
 
     repeat (8) tick();
     rst_n = 1'b1;
-    repeat (4) tick();
+    tick();
+    checks++;
+    if (track_status.loop_rate != '0) begin
+      $error("loop_rate %0d after reset", longint'(track_status.loop_rate));
+      errors++;
+    end
+    repeat (3) tick();
 
     // Feed loop samples back to back. At the end of each sum, as the sum rules
     // place it, hold the next sample until the sum and its NCO write are out.
@@ -605,7 +657,11 @@ module tb_track #(
         track_ctrl.load = 1'b0;
         agc_reset_gain  = 1'b0;
         tick();
-        if (load_pending) sum_fill = 0;
+        if (load_pending) begin
+          sum_fill = 0;
+          sum_phase = 0.0;
+          sum_phase_count = 0;
+        end
       end
       if (sum_fill == 0) begin
         sum_mode   = track_ctrl.mode;
@@ -618,6 +674,9 @@ module tb_track #(
       sum_fill++;
       if (sum_fill == sum_length) begin
         int unsigned waited;
+        $fdisplay(phase_log, "%0d %0d %.9f", sample_index, sum_mode, sum_phase / sum_phase_count);
+        sum_phase = 0.0;
+        sum_phase_count = 0;
         sum_fill = 0;
         waited   = 0;
         while (sums_seen == sums_expected && waited < write_wait) begin
@@ -644,6 +703,7 @@ module tb_track #(
     $fclose(sum_log);
     $fclose(status_log);
     $fclose(agc_log);
+    $fclose(phase_log);
     begin
       int file;
       file = $fopen(path("phase_stats.txt"), "w");
@@ -657,6 +717,7 @@ module tb_track #(
       $fdisplay(file, "nco_rate %0d", nco_rate);
       $fdisplay(file, "carrier_freq %0d", carrier_freq);
       $fdisplay(file, "carrier_rate %0d", carrier_rate);
+      $fdisplay(file, "loop_rate_pulses %0d", loop_rate_pulses);
       $fclose(file);
     end
     $display("%s: %0d samples, %0d sums, %0d writes, %0d cycles, %0d checks, %0d errors",

@@ -6,6 +6,9 @@ from scipy import optimize, signal
 F_ADC = 600e6
 TRACK_LATENCY = 75
 DAMPING = 0.7071
+THIRD_ORDER_A = 1.0 + np.sqrt(2.0)
+THIRD_ORDER_BN = (THIRD_ORDER_A**3 + THIRD_ORDER_A**2 - THIRD_ORDER_A) / (4.0 * (THIRD_ORDER_A**2 - 1.0))
+MIN_POLE_DAMPING = 0.5
 
 # register units of m * 2^-s
 FREQ_UNIT = F_ADC / 2**24  # Hz per turn
@@ -20,13 +23,13 @@ MANTISSA_LIMIT = 1 << 25
 def analog_wn(bn, order, zeta=DAMPING):
     """Natural frequency in rad/s of the analog loop with noise bandwidth bn."""
     if order == 3:
-        return bn / 0.7845
+        return bn / THIRD_ORDER_BN
     return 2.0 * bn / (zeta + 1.0 / (4.0 * zeta))
 
 
 def analog_gains(wn, order, zeta=DAMPING):
     if order == 3:
-        return 2.4 * wn, 1.1 * wn**2, wn**3
+        return THIRD_ORDER_A * wn, THIRD_ORDER_A * wn**2, wn**3
     return 2.0 * zeta * wn, wn**2, 0.0
 
 
@@ -145,6 +148,18 @@ def is_stable(num, den):
     return bool(np.all(np.abs(roots) < 1.0 - 1e-12))
 
 
+def pole_damping(den, period):
+    """Smallest damping -Re(s)/|s| over the complex pole pairs, s = ln(z) / T."""
+    roots = np.roots(np.trim_zeros(den, "b"))
+    worst = np.inf
+    for z in roots:
+        if abs(z.imag) < 1e-12 or z == 0:
+            continue
+        s = np.log(z) / period
+        worst = min(worst, -s.real / abs(s))
+    return worst
+
+
 def peaking_db(num, den, points=20000):
     w = np.linspace(0.0, np.pi, points)
     h = signal.freqz(num, den, worN=w)[1]
@@ -194,6 +209,9 @@ def design(bn, period, tau, order=2, fll=False, zeta=DAMPING):
     num, den = closed_loop(c, period, tau, fll)
     if not is_stable(num, den):
         raise ValueError("matched loop is unstable")
+    damping = pole_damping(den, period)
+    if damping < MIN_POLE_DAMPING:
+        raise ValueError(f"matched loop has a pole pair with damping {damping:.3f}")
     return {
         "wn": wn0 * scale,
         "wn_analog": wn0,
@@ -202,6 +220,7 @@ def design(bn, period, tau, order=2, fll=False, zeta=DAMPING):
         "period": period,
         "tau": tau,
         "peaking_db": peaking_db(num, den),
+        "damping": damping,
     }
 
 

@@ -5,6 +5,7 @@ import math
 import numpy as np
 
 TRK_OFF, TRK_FLL, TRK_PLL, TRK_HOLD = range(4)
+F_ADC = 600e6
 ANGLE_W = 24
 SUM_W = 40
 LOAD_LEAD = 34
@@ -155,9 +156,11 @@ class Loop:
             self.handover = min(self.handover + 1, COUNT_MAX)
         else:
             with_fll = True
+        third_order = bool(cfg["pll_third_order"])
         if with_fll and e_f is not None:
             dnu += coefficient(cfg["fll_c1"], e_f)
-            drho += coefficient(cfg["fll_c2"], e_f)
+            if start_mode == TRK_FLL or third_order:
+                drho += coefficient(cfg["fll_c2"], e_f)
 
         if self.reload:
             self.reload = False
@@ -174,8 +177,12 @@ class Loop:
         report["sat"] = rho != self.rho or nu != self.nu
         if nu != self.nu:
             self.rho = 0
+        if start_mode == TRK_PLL and not third_order:
+            self.rho = 0
         self.rho_w = self.rho >> 16
         write = (clamp(self.nu + p, cfg["limit_lo"], cfg["limit_hi"]), wrap(self.rho_w, 32))
+        if start_mode == TRK_PLL and third_order:
+            report["loop_rate"] = write[1]
 
         if start_mode == TRK_FLL and e_f is not None:
             x = e_f >> 1
@@ -292,6 +299,10 @@ def freq_word_to_hz(word):
 
 def rate_word(hz_per_s):
     return int(round(hz_per_s / 600e6 / 600e6 * 2.0**64))
+
+
+def rate_word_to_hz_s(word):
+    return word * 600e6 * 600e6 / 2.0**64
 
 
 def noise_sigma(cn0_dbhz, amplitude, loop_rate):
