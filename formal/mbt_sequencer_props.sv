@@ -269,6 +269,7 @@ module mbt_sequencer_props
     if (rst_ni) begin
       holdover_visit_bounded_f : assert (!hold || visit_now <= visit_bound);
       holdover_cycle_bounded_f : assert (!active || samples_now <= cycle_bound);
+      locked_after_dwell_f : assert (locked == dwell_done);
     end
   end
 
@@ -289,5 +290,6 @@ module mbt_sequencer_props
   // Concurrent forms for simulation
   `MBT_ASSERT(holdover_visit_bounded_a, hold |-> visit_now <= visit_bound, clk_i, rst_ni)
   `MBT_ASSERT(holdover_cycle_bounded_a, active |-> samples_now <= cycle_bound, clk_i, rst_ni)
+  `MBT_ASSERT(locked_after_dwell_a, locked == dwell_done, clk_i, rst_ni)
 
 endmodule

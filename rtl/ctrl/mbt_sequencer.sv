@@ -319,7 +319,7 @@ module mbt_sequencer
   assign reacq_failed_o = failed_q;
   assign hold_o = state_q == SEQ_HOLDOVER;
   assign seed_o = seed_q;
-  assign locked_o = state_q == SEQ_PLL && pll_locked_i;
+  assign locked_o = dwell_held;
 
   // -------------------------------------------------------------------------
   // Assertions
