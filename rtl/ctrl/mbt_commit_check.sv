@@ -1,6 +1,6 @@
 // Legality checks on the shadow configuration, two register stages. The
-// output-rate product needs a third, so it starts a clock early from the values
-// that the shadow registers are about to take.
+// output-rate product needs three, so it starts a clock early from the next
+// shadow values and keeps the product in carry-save form up to the compares.
 module mbt_commit_check
   import mbt_pkg::*;
 #(
@@ -43,28 +43,28 @@ module mbt_commit_check
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned PRODUCT_W = CIC_RATIO_W + FIR_DECIM_W;
-  localparam int unsigned SPAN_W = PRODUCT_W + HB_MAX + 2;
+  localparam int unsigned RATIO_DECIM_W = CIC_RATIO_W + FIR_DECIM_W;
+  localparam int unsigned SPAN_W = RATIO_DECIM_W + HB_MAX + 2;
   localparam int unsigned BAND_W = BIN_W + 2;
   localparam logic [SPAN_W-1:0] SPAN_MIN = SPAN_W'(600);
   localparam logic [SPAN_W-1:0] SPAN_MAX = SPAN_W'(120_000);
   localparam logic [BIN_W:0] LAST_BIN = (BIN_W + 1)'(FFT_POINTS - 1);
 
   // Stage 1
-  logic                         ratio_ok_q;
-  logic                         decim_ok_q;
-  logic                         hb_ok_q;
-  logic        [ PRODUCT_W-1:0] ratio_decim_q;
-  logic        [HB_COUNT_W-1:0] hb_count_q;
-  logic signed [    BAND_W-1:0] band_margin_q;
-  logic        [     BIN_W-1:0] step_bins_q;
-  logic                         band_edges_ok_q;
-  logic                         upper_lt_q;
-  logic                         upper_eq_q;
-  logic                         lower_lt_q;
+  logic                            ratio_ok_q;
+  logic                            decim_ok_q;
+  logic                            hb_ok_q;
+  logic        [RATIO_DECIM_W-1:0] ratio_decim_q;
+  logic        [   HB_COUNT_W-1:0] hb_count_q;
+  logic signed [       BAND_W-1:0] band_margin_q;
+  logic        [        BIN_W-1:0] step_bins_q;
+  logic                            band_edges_ok_q;
+  logic                            upper_lt_q;
+  logic                            upper_eq_q;
+  logic                            lower_lt_q;
 
-  logic signed [    BAND_W-1:0] band_margin;
-  logic        [    BAND_W-1:0] window_bins;
+  logic signed [       BAND_W-1:0] band_margin;
+  logic        [       BAND_W-1:0] window_bins;
 
   assign window_bins = BAND_W'({window_half_i, 1'b0});
   assign band_margin = $signed(
@@ -93,7 +93,7 @@ module mbt_commit_check
           cic_ratio_i <= CIC_RATIO_W'(CIC_RATIO_MAX);
       decim_ok_q <= fir_decim_i >= FIR_DECIM_W'(1) && fir_decim_i <= FIR_DECIM_W'(FIR_DECIM_MAX);
       hb_ok_q <= hb_count_i <= HB_COUNT_W'(HB_MAX);
-      ratio_decim_q <= PRODUCT_W'(cic_ratio_i) * PRODUCT_W'(fir_decim_i);
+      ratio_decim_q <= RATIO_DECIM_W'(cic_ratio_i) * RATIO_DECIM_W'(fir_decim_i);
       hb_count_q <= hb_count_i;
       band_margin_q <= band_margin;
       step_bins_q <= step_bins_i;
@@ -109,12 +109,13 @@ module mbt_commit_check
 
   // Output rate, 600,000 <= max(dump, 1) x R x D x 2^(H+1) <= 600,000,000. The
   // bounds are divided by 2^(H+1) instead, so the product stays R x D x dump.
-  // Stage 0 works on the next shadow values, stage 1 forms two partial
-  // products and stage 2 adds them in the compare.
+  // Stage 0 works on the next shadow values, stage 1 reduces the partial
+  // products to two words and stage 2 compares their sum with both bounds.
   localparam int unsigned RD_W = CIC_RATIO_W + FIR_DECIM_W;
-  localparam int unsigned PART_W = RD_W + DUMP_W / 2;
-  localparam int unsigned UPPER_W = PART_W + 1;
-  localparam int unsigned LOW_W = DUMP_W / 2;
+  localparam int unsigned PRODUCT_W = RD_W + DUMP_W;
+  localparam int unsigned SIGNED_W = PRODUCT_W + 2;
+  localparam int unsigned HALF_W = SIGNED_W / 2;
+  localparam int unsigned TREE_LEVELS = 8;
   localparam int unsigned OUT_MIN = 600_000;
   localparam int unsigned OUT_MAX = 600_000_000;
   localparam int unsigned TS_BITS = 32;
@@ -140,17 +141,68 @@ module mbt_commit_check
     end
   end
 
-  logic [PART_W-1:0] part_lo_q;
-  logic [PART_W-1:0] part_hi_q;
-  logic [      31:0] out_min_q;
-  logic [      31:0] out_max_q;
-  logic [       5:0] rd_bits_q;
-  logic [       5:0] ts_shift_q;
-  logic              holdover_fields_ok_q;
+  typedef logic [PRODUCT_W-1:0] word_t;
+  typedef word_t [DUMP_W-1:0] rows_t;
+  typedef word_t [1:0] pair_t;
 
-  logic [       4:0] sub_used;
-  logic [       5:0] interval_used;
-  logic [       5:0] rd_bits;
+  // Wallace reduction of the partial products, three words into two a level
+  function automatic pair_t reduce(rows_t rows);
+    rows_t work;
+    rows_t next;
+    int    count;
+    int    kept;
+    work  = rows;
+    count = DUMP_W;
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      if (count > 2) begin
+        next = '0;
+        kept = 0;
+        for (int group = 0; group < DUMP_W / 3; group++) begin
+          if (3 * group + 2 < count) begin
+            next[kept] = work[3*group] ^ work[3*group+1] ^ work[3*group+2];
+            next[kept+1] = ((work[3*group] & work[3*group+1]) | (work[3*group] & work[3*group+2]) |
+                            (work[3*group+1] & work[3*group+2])) << 1;
+            kept = kept + 2;
+          end
+        end
+        for (int rest = 0; rest < DUMP_W; rest++) begin
+          if (rest >= 3 * (count / 3) && rest < count) begin
+            next[kept] = work[rest];
+            kept = kept + 1;
+          end
+        end
+        work  = next;
+        count = kept;
+      end
+    end
+    return {work[1], work[0]};
+  endfunction
+
+  // Sign of a + b + carry_in without a carry along the whole word: the upper
+  // half is added for both carries from the lower half and one is selected.
+  function automatic logic negative(logic [SIGNED_W-1:0] a, logic [SIGNED_W-1:0] b, logic carry_in);
+    logic [HALF_W:0] low;
+    logic [SIGNED_W-HALF_W-1:0] high_carry;
+    logic [SIGNED_W-HALF_W-1:0] high_plain;
+    low = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(b[HALF_W-1:0]) + (HALF_W + 1)'(carry_in);
+    high_plain = a[SIGNED_W-1:HALF_W] + b[SIGNED_W-1:HALF_W];
+    high_carry = a[SIGNED_W-1:HALF_W] + b[SIGNED_W-1:HALF_W] + 1'b1;
+    return low[HALF_W] ? high_carry[SIGNED_W-HALF_W-1] : high_plain[SIGNED_W-HALF_W-1];
+  endfunction
+
+  rows_t        partial;
+  pair_t        reduced;
+  word_t        product_sum_q;
+  word_t        product_carry_q;
+  logic  [31:0] out_min_q;
+  logic  [31:0] out_max_q;
+  logic  [ 5:0] rd_bits_q;
+  logic  [ 5:0] ts_shift_q;
+  logic         holdover_fields_ok_q;
+
+  logic  [ 4:0] sub_used;
+  logic  [ 5:0] interval_used;
+  logic  [ 5:0] rd_bits;
 
   // Interval as the C/N0 estimator limits it
   assign sub_used = (sub_log2_i > CN0_SUB_LOG2_W'(10)) ? 5'd10 : 5'(sub_log2_i);
@@ -173,18 +225,25 @@ module mbt_commit_check
     end
   end
 
+  always_comb begin
+    for (int row = 0; row < DUMP_W; row++) begin
+      partial[row] = dump_q[row] ? word_t'(PRODUCT_W'(rd_q) << row) : '0;
+    end
+    reduced = reduce(partial);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_lo_q            <= PART_W'(RESET_RATIO_DECIM) * PART_W'(RESET_DUMP[LOW_W-1:0]);
-      part_hi_q            <= PART_W'(RESET_RATIO_DECIM) * PART_W'(RESET_DUMP[DUMP_W-1:LOW_W]);
+      product_sum_q        <= word_t'(RESET_RATIO_DECIM) * word_t'(RESET_DUMP);
+      product_carry_q      <= '0;
       out_min_q            <= 32'((OUT_MIN + (1 << RESET_SHIFT) - 1) >> RESET_SHIFT);
       out_max_q            <= 32'(OUT_MAX >> RESET_SHIFT);
       rd_bits_q            <= 6'($clog2(RESET_RATIO_DECIM + 1));
       ts_shift_q           <= 6'(RESET_SHIFT + RESET_INTERVAL);
       holdover_fields_ok_q <= 1'b1;
     end else begin
-      part_lo_q <= PART_W'(rd_q) * PART_W'(dump_q[LOW_W-1:0]);
-      part_hi_q <= PART_W'(rd_q) * PART_W'(dump_q[DUMP_W-1:LOW_W]);
+      product_sum_q <= reduced[0];
+      product_carry_q <= reduced[1];
       out_min_q <= (32'(OUT_MIN) + (32'd1 << ({1'b0, out_hb_q} + 4'd1)) - 32'd1) >>
           ({1'b0, out_hb_q} + 4'd1);
       out_max_q <= 32'(OUT_MAX) >> ({1'b0, out_hb_q} + 4'd1);
@@ -199,18 +258,35 @@ module mbt_commit_check
     end
   end
 
-  // Stage 2
-  logic [SPAN_W-1:0] span;
-  logic [UPPER_W-1:0] product_upper;
-  logic [LOW_W-1:0] product_low;
-  logic output_rate_ok;
-  logic holdover_ok;
+  // Stage 2. P - min is sum + carry + ~min + 1 and max - P is
+  // max + ~sum + ~carry + 2, each folded by one row of full adders.
+  logic [  SPAN_W-1:0] span;
+  logic [SIGNED_W-1:0] sum_wide;
+  logic [SIGNED_W-1:0] carry_wide;
+  logic [SIGNED_W-1:0] min_wide;
+  logic [SIGNED_W-1:0] max_wide;
+  logic [SIGNED_W-1:0] below_sum;
+  logic [SIGNED_W-1:0] below_carry;
+  logic [SIGNED_W-1:0] above_sum;
+  logic [SIGNED_W-1:0] above_carry;
+  logic                output_rate_ok;
+  logic                holdover_ok;
 
-  assign product_upper = UPPER_W'(part_hi_q) + UPPER_W'(part_lo_q[PART_W-1:LOW_W]);
-  assign product_low = part_lo_q[LOW_W-1:0];
-  assign output_rate_ok =
-      ({product_upper, product_low} >= (UPPER_W + LOW_W)'(out_min_q)) &&
-      ({product_upper, product_low} <= (UPPER_W + LOW_W)'(out_max_q));
+  assign sum_wide = SIGNED_W'(product_sum_q);
+  assign carry_wide = SIGNED_W'(product_carry_q);
+  assign min_wide = ~SIGNED_W'(out_min_q);
+  assign max_wide = SIGNED_W'(out_max_q);
+  assign below_sum = sum_wide ^ carry_wide ^ min_wide;
+  assign below_carry = (((sum_wide & carry_wide) | (sum_wide & min_wide) | (carry_wide & min_wide))
+      << 1) | SIGNED_W'(1);
+  assign above_sum = max_wide ^ ~sum_wide ^ ~carry_wide;
+  assign above_carry = (((max_wide & ~sum_wide) | (max_wide & ~carry_wide) | (~sum_wide &
+      ~carry_wide)) << 1) | SIGNED_W'(1);
+  assign output_rate_ok = !negative(
+      below_sum, below_carry, 1'b0
+  ) && !negative(
+      above_sum, above_carry, 1'b1
+  );
   assign holdover_ok = holdover_fields_ok_q && (7'(rd_bits_q) + 7'(ts_shift_q) <= 7'(TS_BITS));
 
   logic rate_ok;
