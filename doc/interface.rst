@@ -708,7 +708,9 @@ Before the first such read after reset the captured values are zero.
      - 0
      - ``LOW``
      - 0
-     - The last C/N0 interval was below the loss threshold
+     - The last C/N0 interval counted in FLL, PLL or HOLDOVER was below the
+       loss threshold. Cleared with ``LOSS`` and ``RECOVERED`` on the entry
+       to FLL from VERIFY.
    * -
      -
      - 1
@@ -1585,8 +1587,12 @@ When requests meet
        write)
      - The update keeps the set it was computed with and its write passes to
        the NCO. The live set of the COMMIT reaches the loop at the next
-       loop-sample boundary, so the first update that can use it is the one
-       of the first sum that ends after that boundary. A restart commit also
+       loop-sample boundary. Every update whose sum ends with the set of that
+       boundary or a later one uses the new set, and every earlier update the
+       old one. The set passes the AGC (115 clocks) before the loop sees it,
+       and an update is written 56 clocks after its last set, so no update is
+       in progress at a boundary (600 clocks apart at 1 MSPS). A restart
+       commit also
        lets the write through, because the owner is still tracking in the
        access clock and the clock after it, and the new search overwrites the
        NCO once it starts.
