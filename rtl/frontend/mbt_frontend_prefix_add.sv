@@ -3,7 +3,7 @@
 // chain, which does not close 24 bits in one 600 MHz clock, and it folds a
 // carry-select add back into one. The prefix tree written out bit by bit is
 // kept, and it settles in log2(WIDTH) levels.
-module mbt_prefix_add #(
+module mbt_frontend_prefix_add #(
     parameter int unsigned WIDTH = 24
 ) (
     input  logic [WIDTH-1:0] a_i,
