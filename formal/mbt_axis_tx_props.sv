@@ -74,10 +74,29 @@ module mbt_axis_tx_props (
   logic [63:0] out_data_q;
   logic        out_last_q;
   logic        reset_seen_q;
-  logic [ 1:0] held_q;
+  logic [ 2:0] held_q;
   logic        pop;
+  logic [ 2:0] buffered;
+  logic        room;
 
   assign pop = tvalid && m_axis_tready_i;
+
+  // Beats in the prefetch buffer and the rule for a read request
+  assign buffered = held_q - 3'(tvalid);
+  assign room = (buffered + 3'(granted_q)) < 3'd2;
+
+  logic out_pop_q;
+  logic out_pop2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pop_q  <= 1'b0;
+      out_pop2_q <= 1'b0;
+    end else begin
+      out_pop_q  <= pop;
+      out_pop2_q <= out_pop_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,7 +110,7 @@ module mbt_axis_tx_props (
       out_data_q   <= tdata;
       out_last_q   <= tlast;
       reset_seen_q <= 1'b0;
-      held_q       <= held_q + 2'(rd_valid) - 2'(pop);
+      held_q       <= held_q + 3'(rd_valid) - 3'(pop);
     end
   end
 
@@ -100,7 +119,7 @@ module mbt_axis_tx_props (
   logic        done_q;
   logic [63:0] watched_data_q;
   logic        watched_last_q;
-  logic [ 1:0] ahead_q;
+  logic [ 2:0] ahead_q;
   logic        watch_now;
   logic        watched_pop;
 
@@ -119,7 +138,7 @@ module mbt_axis_tx_props (
         armed_q        <= 1'b1;
         watched_data_q <= rd_data_i;
         watched_last_q <= in_last;
-        ahead_q        <= held_q - 2'(pop);
+        ahead_q        <= held_q - 3'(pop);
       end else if (armed_q && !done_q) begin
         if (watched_pop) begin
           done_q <= 1'b1;
@@ -139,7 +158,9 @@ module mbt_axis_tx_props (
       tvalid_hold_f : assert (!out_stall_q || tvalid);
       tdata_stable_f : assert (!out_stall_q || tdata == out_data_q);
       tlast_stable_f : assert (!out_stall_q || tlast == out_last_q);
-      no_overrun_f : assert (held_q <= 2'd2);
+      no_overrun_f : assert (held_q <= 3'd3);
+      request_rule_f : assert (rd_req == room);
+      no_bubble_f : assert (held_q == '0 || tvalid);
       watched_data_f : assert (!watched_pop || tdata == watched_data_q);
       watched_last_f : assert (!watched_pop || tlast == watched_last_q);
     end
@@ -148,8 +169,9 @@ module mbt_axis_tx_props (
   // Reachability
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      stall_full_c : cover (out_stall_q && held_q == 2'd2);
+      stall_full_c : cover (out_stall_q && held_q == 3'd3);
       watched_late_c : cover (watched_pop && watched_last_q && u_tx.head_q);
+      back_to_back_c : cover (pop && out_pop_q && out_pop2_q);
     end
   end
 
@@ -162,7 +184,9 @@ module mbt_axis_tx_props (
   `MBT_ASSERT(tvalid_hold_a, tvalid && !m_axis_tready_i |=> tvalid, clk_i, rst_ni)
   `MBT_ASSERT(tdata_stable_a, tvalid && !m_axis_tready_i |=> $stable(tdata), clk_i, rst_ni)
   `MBT_ASSERT(tlast_stable_a, tvalid && !m_axis_tready_i |=> $stable(tlast), clk_i, rst_ni)
-  `MBT_ASSERT(no_overrun_a, held_q <= 2'd2, clk_i, rst_ni)
+  `MBT_ASSERT(no_overrun_a, held_q <= 3'd3, clk_i, rst_ni)
+  `MBT_ASSERT(request_rule_a, rd_req == room, clk_i, rst_ni)
+  `MBT_ASSERT(no_bubble_a, held_q != '0 |-> tvalid, clk_i, rst_ni)
   `MBT_ASSERT(watched_data_a, watched_pop |-> tdata == watched_data_q, clk_i, rst_ni)
   `MBT_ASSERT(watched_last_a, watched_pop |-> tlast == watched_last_q, clk_i, rst_ni)
 

@@ -216,6 +216,7 @@ module mbt_record_fifo_props #(
       remaining_range_f :
       assert (!open_q || (remaining_q != '0 && COUNT_W'(remaining_q) <= record_beats_q));
       reserved_lemma_f : assert (reserved_q == committed_q + (open_q ? record_beats_q : '0));
+      free_lemma_f : assert (COUNT_W'(u_fifo.free_q) == COUNT_W'(DEPTH) - reserved_q);
       written_lemma_f :
       assert (written_q == committed_q + (open_q ? record_beats_q - COUNT_W'(remaining_q) : '0));
       address_lemma_f : assert (ADDR_W'(u_fifo.wr_addr_q - u_fifo.rd_addr_q) == ADDR_W'(written_q));

@@ -168,7 +168,7 @@ module mbt_record_stream_props #(
   // Properties
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      stored_bound_f : assert (stored_q <= COUNT_W'(DEPTH + 2));
+      stored_bound_f : assert (stored_q <= COUNT_W'(DEPTH + 3));
       watched_data_f : assert (!watched_pop || tdata == watched_data_q);
       watched_last_f : assert (!watched_pop || tlast == watched_last_q);
     end
@@ -182,7 +182,7 @@ module mbt_record_stream_props #(
   end
 
   // Concurrent forms for simulation
-  `MBT_ASSERT(stored_bound_a, stored_q <= COUNT_W'(DEPTH + 2), clk_i, rst_ni)
+  `MBT_ASSERT(stored_bound_a, stored_q <= COUNT_W'(DEPTH + 3), clk_i, rst_ni)
   `MBT_ASSERT(watched_data_a, watched_pop |-> tdata == watched_data_q, clk_i, rst_ni)
   `MBT_ASSERT(watched_last_a, watched_pop |-> tlast == watched_last_q, clk_i, rst_ni)
 

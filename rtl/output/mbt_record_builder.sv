@@ -41,6 +41,7 @@ module mbt_record_builder
   localparam int unsigned SlotW = $clog2(SetSlots);
   localparam int unsigned TagW = SET_INDEX_W - SlotW;
   localparam int unsigned DropW = 16;
+  localparam int unsigned MaxDrops = 5;
 
   // Source order inside one clock
   localparam int unsigned SrcTransition = 0;
@@ -69,23 +70,23 @@ module mbt_record_builder
 
   // Set times
   logic       [SetSlots-1:0] set_slot_valid_q;
-  set_time_t                 set_slot_q        [  SetSlots];
+  set_time_t                 set_slot_q        [    SetSlots];
   set_time_t                 meas_slot;
   logic                      meas_time_hit;
 
   // Triggers
   seq_state_e                prev_state_q;
   logic       [ Sources-1:0] trigger;
-  entry_t                    source_entry      [   Sources];
-  logic       [        63:0] meas_channel      [  CHANNELS];
+  entry_t                    source_entry      [     Sources];
+  logic       [        63:0] meas_channel      [    CHANNELS];
   logic       [         2:0] active_count;
 
   // Queue
-  entry_t                    queue_q           [QueueDepth];
+  entry_t                    queue_q           [  QueueDepth];
   logic       [  QueueW-1:0] head_q;
   logic       [    QueueW:0] count_q;
   logic       [    QueueW:0] free_slots;
-  logic       [    QueueW:0] rank              [   Sources];
+  logic       [    QueueW:0] rank              [     Sources];
   logic       [ Sources-1:0] queued;
   logic       [ Sources-1:0] refused;
   logic       [    QueueW:0] queued_count;
@@ -103,7 +104,8 @@ module mbt_record_builder
   logic                      header_reject_q;
   logic                      admitted;
   logic                      refused_admit;
-  logic       [     DropW:0] drop_sum;
+  logic       [   DropW-1:0] drop_base;
+  logic       [   DropW-1:0] drop_next         [MaxDrops + 1];
   logic       [         2:0] drops_now;
   logic       [        63:0] header_beat;
   logic       [        63:0] time_beat;
@@ -276,7 +278,17 @@ module mbt_record_builder
   // Sequence, drops and the reject flag
   assign drops_now = 3'(refused[0]) + 3'(refused[1]) + 3'(refused[2]) + 3'(refused[3])
       + 3'(refused_admit);
-  assign drop_sum = (admitted ? '0 : {1'b0, drop_count_q}) + (DropW + 1)'(drops_now);
+  assign drop_base = admitted ? '0 : drop_count_q;
+
+  // Every possible new count is formed beside the trigger logic, and the number
+  // of drops only selects one, because the triggers come late from the ports.
+  always_comb begin
+    for (int k = 0; k <= MaxDrops; k++) begin
+      logic [DropW:0] sum;
+      sum          = {1'b0, drop_base} + (DropW + 1)'(k);
+      drop_next[k] = sum[DropW] ? '1 : sum[DropW-1:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,7 +300,7 @@ module mbt_record_builder
       header_reject_q   <= 1'b0;
       record_drop_o     <= 1'b0;
     end else begin
-      drop_count_q  <= drop_sum[DropW] ? '1 : drop_sum[DropW-1:0];
+      drop_count_q  <= drop_next[drops_now];
       reject_seen_q <= pps_reject_i || (reject_seen_q && !admitted);
       record_drop_o <= (drops_now != '0);
       if (admitted) begin
@@ -350,6 +362,7 @@ module mbt_record_builder
   `MBT_ASSERT(beat_in_record_a, writing_q |-> 4'(beat_q) < head.beats, clk_i, rst_ni)
   `MBT_ASSERT(write_hold_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_data_o), clk_i,
               rst_ni)
+  `MBT_ASSERT(drops_bounded_a, drops_now <= 3'(MaxDrops), clk_i, rst_ni)
   `MBT_ASSERT(drop_counted_a, (|refused) |=> drop_count_q != '0, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(write_known_a, wr_valid_o ? wr_data_o : '0, clk_i, rst_ni)
   `MBT_COVER(burst_c, trigger[SrcTransition] && trigger[SrcAcq], clk_i, rst_ni)

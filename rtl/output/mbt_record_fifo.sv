@@ -28,6 +28,7 @@ module mbt_record_fifo #(
   logic [ ADDR_W-1:0] wr_addr_q;
   logic [ ADDR_W-1:0] rd_addr_q;
   logic [LEVEL_W-1:0] reserved_q;
+  logic [LEVEL_W-1:0] free_q;
   logic [LEVEL_W-1:0] committed_q;
   logic               open_q;
   logic [        3:0] remaining_q;
@@ -40,11 +41,13 @@ module mbt_record_fifo #(
   logic               grant_read;
   logic               commit;
   logic [LEVEL_W+3:0] reserved_after;
+  logic               fits;
 
-  // Admission
-  // Kept four bits wider, so a small DEPTH cannot wrap the sum
+  // Admission against a registered count of free beats, so the builder's
+  // queue head and the admission meet in a compare, not an add and a compare
   assign reserved_after = (LEVEL_W + 4)'(reserved_q) + (LEVEL_W + 4)'(admit_beats_i);
-  assign admit_ok_o = admit_req_i && !open_q && (reserved_after <= (LEVEL_W + 4)'(DEPTH));
+  assign fits = (LEVEL_W + 4)'(admit_beats_i) <= (LEVEL_W + 4)'(free_q);
+  assign admit_ok_o = admit_req_i && !open_q && fits;
 
   // Port arbitration
   assign want_write = wr_valid_i && open_q;
@@ -61,6 +64,7 @@ module mbt_record_fifo #(
       wr_addr_q      <= '0;
       rd_addr_q      <= '0;
       reserved_q     <= '0;
+      free_q         <= LEVEL_W'(DEPTH);
       committed_q    <= '0;
       open_q         <= 1'b0;
       remaining_q    <= '0;
@@ -85,6 +89,7 @@ module mbt_record_fifo #(
       end
 
       reserved_q  <= (admit_ok_o ? LEVEL_W'(reserved_after) : reserved_q) - LEVEL_W'(grant_read);
+      free_q      <= free_q - (admit_ok_o ? LEVEL_W'(admit_beats_i) : '0) + LEVEL_W'(grant_read);
       committed_q <= committed_q + (commit ? LEVEL_W'(record_beats_q) : '0) - LEVEL_W'(grant_read);
 
       if (want_write && want_read) begin
@@ -115,6 +120,7 @@ module mbt_record_fifo #(
   `MBT_ASSERT(no_underflow_a, grant_read |-> committed_q != '0, clk_i, rst_ni)
   `MBT_ASSERT(no_overflow_a, grant_write |-> open_q && remaining_q != '0, clk_i, rst_ni)
   `MBT_ASSERT(admit_fits_a, admit_ok_o |-> reserved_after <= (LEVEL_W + 4)'(DEPTH), clk_i, rst_ni)
+  `MBT_ASSERT(free_count_a, free_q == LEVEL_W'(DEPTH) - reserved_q, clk_i, rst_ni)
   `MBT_ASSERT(admit_closed_a, admit_req_i |-> !open_q, clk_i, rst_ni)
   `MBT_ASSERT(write_in_record_a, wr_valid_i |-> open_q, clk_i, rst_ni)
   `MBT_ASSERT(record_length_a, grant_write |-> wr_last_i == (remaining_q == 4'd1), clk_i, rst_ni)
