@@ -1,6 +1,6 @@
 // Signed multiplier whose register holds the product in carry-save form.
-// The rows of b select shifted copies of a and a tree of full adders reduces
-// them to two words, so no carry runs along the product in this clock. The
+// The rows of b select shifted copies of a and the shared full-adder tree
+// reduces them to two words, so no carry runs along the product in this clock. The
 // two outputs add up to a * b modulo 2^PRODUCT_W, and the consumer resolves
 // them in its next stage, usually split at a rounding point.
 module mbt_carry_save_mult #(
@@ -22,11 +22,9 @@ module mbt_carry_save_mult #(
 
   // One row per bit of b, plus a row for the +1 of the negated top row
   localparam int unsigned ROWS = B_W + 1;
-  localparam int unsigned LEVELS = 12;
 
   typedef logic [PRODUCT_W-1:0] word_t;
   typedef word_t [ROWS-1:0] rows_t;
-  typedef word_t [1:0] pair_t;
 
   rows_t rows;
 
@@ -42,54 +40,25 @@ module mbt_carry_save_mult #(
     end
   end
 
-  // Wallace reduction, three words into two per full-adder level
-  function automatic pair_t reduce(rows_t in_rows);
-    rows_t work;
-    rows_t next;
-    int    count;
-    int    taken;
-    int    index;
-    work  = in_rows;
-    count = ROWS;
-    for (int level = 0; level < LEVELS; level++) begin
-      if (count > 2) begin
-        taken = 0;
-        index = 0;
-        next  = '0;
-        for (int group = 0; group < ROWS / 3; group++) begin
-          if (index + 2 < count) begin
-            next[taken] = work[index] ^ work[index+1] ^ work[index+2];
-            next[taken+1] = (work[index] & work[index+1] | work[index] & work[index+2]
-                | work[index+1] & work[index+2]) << 1;
-            taken += 2;
-            index += 3;
-          end
-        end
-        for (int rest = 0; rest < 2; rest++) begin
-          if (index < count) begin
-            next[taken] = work[index];
-            taken += 1;
-            index += 1;
-          end
-        end
-        work  = next;
-        count = taken;
-      end
-    end
-    return {work[1], work[0]};
-  endfunction
+  word_t reduced_sum;
+  word_t reduced_carry;
 
-  pair_t reduced;
-
-  assign reduced = reduce(rows);
+  mbt_carry_save_tree #(
+      .ROWS (ROWS),
+      .WIDTH(PRODUCT_W)
+  ) u_tree (
+      .rows_i (rows),
+      .sum_o  (reduced_sum),
+      .carry_o(reduced_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_o   <= '0;
       carry_o <= '0;
     end else if (enable_i) begin
-      sum_o   <= reduced[0];
-      carry_o <= reduced[1];
+      sum_o   <= reduced_sum;
+      carry_o <= reduced_carry;
     end
   end
 
