@@ -49,6 +49,17 @@ module mbt_ram_sp #(
           .rd_out (macro_rdata)
       );
       assign rdata_o = macro_rdata[WIDTH-1:0];
+    end else if (DEPTH <= 256 && WIDTH <= 64) begin : g_256x64
+      logic [63:0] macro_rdata;
+      fakeram_256x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(8'(addr_i)),
+          .wd_in  (64'(wdata_i)),
+          .rd_out (macro_rdata)
+      );
+      assign rdata_o = macro_rdata[WIDTH-1:0];
     end else begin : g_none
       $error("mbt_ram_sp: no macro fits %0d x %0d", DEPTH, WIDTH);
     end
