@@ -67,19 +67,19 @@ Stages
      - 2
      - fixed table
      - 300 MS/s (R = 16)
-     - ``mbt_comp_fir``, 4 multipliers
+     - ``mbt_comp_fir``, 4 multipliers into one accumulator
    * - Halfband 1
      - 19, halfband
      - 2
      - fixed table
      - 150 MS/s
-     - ``mbt_halfband_engine`` with one stage, 1 multiplier
+     - ``mbt_halfband``, 1 multiplier
    * - Halfbands 2 to 6
      - 19, halfband
      - 2 each
      - same table as halfband 1
      - 145.3 MS/s in, 72.7 MS/s out, all five together
-     - ``mbt_halfband_engine`` with five stages, 1 multiplier
+     - ``mbt_halfband_engine``, 1 multiplier, history in RAM
    * - Programmable FIR
      - 63
      - D = 1 to 8
@@ -332,15 +332,32 @@ own.
      - one RAM word holds the in-phase and quadrature samples of a channel, so
        both are multiplied together and the one-port RAMs stay below half busy
 
-Each engine accepts one multiply per multiplier every clock. A multiply
-reduces its product to two words in carry-save form in its first register
-stage, and the two words are summed straight into the 48-bit accumulator,
-which is two 24-bit chunks with the upper one a clock behind the lower one.
-The programmable FIR multipliers keep four such accumulators in a ring, one
-per channel.
+Multiply-accumulate
+-------------------
 
-Delay lines
------------
+Every engine uses the same multiply-accumulate (``mbt_decim_mac``), which
+accepts one product per multiplier every clock. In its first register stage
+each 18 x 25 product is reduced to a sum word and a carry word by a tree of
+full adders (``mbt_carry_save_tree``, shared with the front end). The sign bit
+of the data is flipped so that every partial product is a plain unsigned row,
+and a correction that depends only on the coefficient, -c x 2^24 + c[17], is
+reduced beside it. This keeps the data sign bit off a 48-bit sign extension,
+whose fan-out would otherwise set the clock.
+
+In the second stage the product words, the correction words and the
+accumulator are added in another carry-save tree. The accumulator therefore
+stays in two words and its loop contains full adders but no carry chain. After
+the last product of a sum, the lower 24 bits of the two words are added in
+the third stage and the upper 24 bits with that carry in the fourth, so no
+adder is wider than 24 bits. A sum leaves four clocks after its last product.
+
+The compensating FIR feeds its four products of a clock into one such
+accumulator, so there is no separate sum of four partial results. The
+programmable FIR builds four sums in turn in a ring of accumulators, one per
+channel.
+
+Storage
+-------
 
 .. list-table::
    :header-rows: 1
@@ -350,34 +367,122 @@ Delay lines
      - Storage
    * - Compensating FIR
      - 21 x 8 x 24 = 4,032 bits
-     - registers
+     - registers, shifted once per input instant
    * - Halfband 1
      - 20 x 8 x 24 = 3,840 bits
-     - registers
+     - registers, shifted once per input instant
    * - Halfbands 2 to 6
-     - 5 x 3,840 bits
-     - registers, one delay line per halfband
+     - 2 x 256 x 48 = 24,576 bits (240 words of each bank used)
+     - two one-port RAMs (``mbt_ram_sp``, macro ``fakeram_256x64``),
+       circular buffers per stage and channel
    * - Programmable FIR
      - 2 x 128 x 48 = 12,288 bits
      - two one-port RAMs (``mbt_ram_sp``), channels 0 and 1 in one, 2 and 3
        in the other
 
-The register delay lines hold one entry more than the taps. An engine that is
-still reading one output instant when the next input instant shifts in reads
-one entry further down, which lets the reads span up to two input instants.
-A one-port RAM could not feed the compensating FIR or halfband 1 at their
-rates, and the shared halfband engine needs about 1.6 accesses per clock at
-R = 16, so all three keep registers. The programmable FIR RAMs are circular
-buffers of 64 instants per channel. Taps older than the first instant after a
-flush are masked to zero instead of being read, so the RAMs are never
-cleared.
+The compensating FIR and halfband 1 keep their delay lines in registers
+(``mbt_lane_delay``). Lanes 0 to 6 of an instant wait in staging registers
+and the whole instant shifts in when lane 7 arrives. The lines hold one entry
+more than the taps. An engine that is still reading one output instant when
+the next input instant shifts in reads one entry further down, which lets the
+reads span up to two input instants.
 
-The programmable FIR reads taps from the oldest (k = 62) to the newest (k = 0),
-and for each tap the four channels in turn, so a pass lasts 252 clocks.
-Writes go to whichever RAM is not being read in that clock. A set period
-shorter than 252 clocks (a loop rate above 2.38 MSPS, outside the
+Both arrays are under 4,096 bits, so the RAM wrapper would keep them in flops
+anyway. Their rates also rule out a one-port RAM. The compensating FIR reads
+8 taps per clock. Halfband 1 needs 11 reads per lane output at 75 MS/s plus
+150 MS/s of writes, about 1.6 accesses per clock. Sharing the banks of
+halfbands 2 to 6 would not help, because both engines would need both banks
+in the same clocks for about three quarters of the time at R = 16.
+
+The programmable FIR RAMs are circular buffers of 64 instants per channel.
+Taps older than the first instant after a flush are masked to zero instead of
+being read, so the RAMs are never cleared. The FIR reads taps from the oldest
+(k = 62) to the newest (k = 0), and for each tap the four channels in turn, so
+a pass lasts 252 clocks. Its first read is in the clock of the lane 7 that
+triggers it. Writes go to whichever RAM is not being read in that clock. A set
+period shorter than 252 clocks (a loop rate above 2.38 MSPS, outside the
 specification) makes an output instant arrive while the previous pass is still
 running. That output is dropped and an assertion fires.
+
+Halfbands 2 to 6 in RAM
+-----------------------
+
+The shared engine keeps the history of all five stages in two RAM banks. A
+word holds the in-phase and quadrature samples of one channel at one input
+instant (in-phase in bits 47:24). Each stage counts its own input instants n
+modulo 32. The sample pair of channel c at instant n goes to bank n[1]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instant
+     - Used as
+     - Slots per bank and channel
+     - Word address (stage s)
+   * - odd, n = 2j + 1
+     - the ten folded taps
+     - 8
+     - 32 s + 8 c + n[4:2]
+   * - even, n = 2q
+     - the centre tap
+     - 4
+     - 160 + 16 s + 4 c + n[3:2]
+
+Output m of a stage reads odd instants 2(m - i) + 1 and 2(m - 9 + i) + 1 for
+pair i = 0 to 4, and even instant 2m - 8 for the centre tap. The two instants
+of a pair differ by 2(9 - 2i), which is 2 modulo 4, so they always sit in
+different banks and one clock reads both. For example, output m = 20 reads
+instants 41 and 23 (banks 0 and 1) for pair 0 and instant 32 (bank 0) for the
+centre tap.
+
+A pass serves one output instant of one stage: 8 lanes x 6 steps, steps 0 to
+4 for the pairs and step 5 for the centre tap. The steps of an in-phase lane
+(2c) read the words of channel c, both banks in steps 0 to 4 and one bank in
+step 5. Both pair sums are formed from the words, the in-phase sum goes to the
+multiplier and the quadrature sums wait in six registers. The quadrature lane
+(2c + 1) then uses them and reads nothing. One bank access per word serves
+two lanes, so both banks are idle for 6 of every 12 clocks of a pass.
+
+Writes wait for a clock in which their bank is not read. There are two
+sources, the output of halfband 1 into stage 2 and the engine's own output on
+its way to the next stage. Each holds an in-phase sample until its quadrature
+partner arrives and then one word for writing, with the first source first
+when both want one bank. A bank is never read for more than 6 clocks in a
+row, and a source delivers a word at most every 12 clocks (its lanes are 6
+clocks apart), so one word of buffer per source is enough. At R = 16 the
+engine is busy for 31 passes of 48 clocks in every 2,048 clocks, and a bank
+serves at most 24 reads and 8 writes in a pass.
+
+A stage requests a pass in the clock in which the lane 7 of an odd instant
+reaches it, and the engine grants the lowest waiting stage whenever no pass
+runs. The first read is in the clock of the grant, so a pass started on an
+idle engine has the same timing as halfband 1, and passes follow each other
+with no gap.
+
+The following cases are handled as stated.
+
+* A read and a write of one bank in one clock cannot happen, because the read
+  takes the port and the write waits. A read of a word whose write is still
+  waiting cannot happen either. The newest word of channel c is complete when
+  lane 2c + 1 arrives, 36 - 12c clocks before the lane 7 that requests the
+  pass, and the pass reads it 12c clocks after its grant. An assertion checks
+  both the bank and the address.
+* A write never overwrites a word that a waiting or running pass still needs.
+  A stage may request output m + 1 (at instant 2m + 3) only once the pass of
+  output m is over, and an assertion checks this as in halfband 1. Odd
+  instant 2j + 1 is read by outputs j to j + 9, and its slot is next written
+  by instant 2j + 33. Even instant 2q is read by output q + 4, and its slot is
+  next written by instant 2q + 16. Before either write the stage has
+  requested a later output (at instant 2j + 21 or 2q + 11), so the last pass
+  that reads the old word is over.
+* A flush clears the instant counters, the requests, the write buffers, the
+  held samples and the pass, and drops every result in flight as in the other
+  stages. The RAM is not cleared. Each stage counts its outputs since the
+  flush (up to 15), and every tap of an instant before the flush is read as
+  zero. Words of a partly received instant are overwritten later or masked.
+* A reset in mid-traffic has the same effect as a flush. The RAM keeps its
+  contents, which are masked in the same way. The RAM enables come only from
+  reset registers, so no access happens while the reset is asserted.
 
 Latency
 -------
@@ -401,7 +506,7 @@ test-decim``) is where they are checked.
      - 14
      - one lane every 6 clocks
    * - Halfbands 2 to 6
-     - 14 when the engine is idle, plus up to 49 for every pass ahead of it
+     - 14 when the engine is idle, plus up to 48 for every pass ahead of it
      - one lane every 6 clocks
    * - Programmable FIR
      - 256 to channel 0, then channels 1 to 3 on the next clocks
@@ -411,9 +516,8 @@ test-decim``) is where they are checked.
        mD + D - 1 at the programmable FIR input
      - one set
 
-The shared engine serves the lowest waiting halfband first. A pass takes 49
-clocks (48 reads and one idle clock before the next grant), so halfbands 3 to
-6 can wait behind one pass of each lower stage.
+The shared engine serves the lowest waiting halfband first. A pass takes 48
+clocks, so halfbands 3 to 6 can wait behind one pass of each lower stage.
 
 Figures
 -------

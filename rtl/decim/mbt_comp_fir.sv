@@ -1,8 +1,9 @@
 // Folded compensating FIR, decimating by 2, shared by the eight lanes. A full
 // input instant shifts into a register delay line when its lane 7 arrives,
 // and every second instant starts one pass of 8 lanes x 3 steps in which four
-// multipliers each take one symmetric tap pair. The delay line has one spare
-// entry so a pass can read on while the next instant shifts in.
+// multipliers each take one symmetric tap pair into a common accumulator. The
+// delay line has one spare entry so a pass can read on while the next instant
+// shifts in.
 module mbt_comp_fir
   import mbt_pkg::*;
 (
@@ -22,58 +23,23 @@ module mbt_comp_fir
   localparam int unsigned STEPS = (PAIRS + MACS - 1) / MACS;
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned DEPTH = TAPS + 1;
-  localparam int unsigned TAG_DELAY = 4;
+  localparam int unsigned TAG_DELAY = 5;
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
 
-  // Input staging
-  data_t              staged_q   [LANES-1];
-  logic  [LANE_W-1:0] expected_q;
-  logic               complete;
-
-  assign complete = lane_i.valid && (lane_i.lane == LAST_LANE) && !flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int l = 0; l < LANES - 1; l++) begin
-        staged_q[l] <= '0;
-      end
-      expected_q <= '0;
-    end else if (flush_i) begin
-      expected_q <= '0;
-    end else if (lane_i.valid) begin
-      if (lane_i.lane != LAST_LANE) begin
-        staged_q[lane_i.lane] <= lane_i.data;
-      end
-      expected_q <= lane_i.lane + 1'b1;
-    end
-  end
-
   // Delay line
-  data_t delay_q[DEPTH][LANES];
+  logic                         complete;
+  data_t [DEPTH-1:0][LANES-1:0] delay_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < DEPTH; t++) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[t][l] <= '0;
-        end
-      end
-    end else if (flush_i) begin
-      for (int t = 0; t < DEPTH; t++) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[t][l] <= '0;
-        end
-      end
-    end else if (complete) begin
-      for (int l = 0; l < LANES - 1; l++) begin
-        delay_q[0][l] <= staged_q[l];
-      end
-      delay_q[0][LANES-1] <= lane_i.data;
-      for (int t = 1; t < DEPTH; t++) begin
-        delay_q[t] <= delay_q[t-1];
-      end
-    end
-  end
+  mbt_lane_delay #(
+      .DEPTH(DEPTH)
+  ) u_delay (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .lane_i    (lane_i),
+      .complete_o(complete),
+      .delay_o   (delay_q)
+  );
 
   // Pass control
   logic              phase_q;
@@ -197,28 +163,36 @@ module mbt_comp_fir
     end
   end
 
-  // Multipliers
-  logic [MACS-1:0] mac_valid;
-  logic signed [47:0] mac_sum[MACS];
+  // Multiply-accumulate, four tap pairs per clock into one sum
+  logic                         mac_valid;
+  logic signed [    47:0]       mac_sum;
+  coef_t       [MACS-1:0]       mac_coef;
+  logic        [MACS-1:0][24:0] mac_data;
 
-  for (genvar m = 0; m < MACS; m++) begin : g_mac
-    mbt_decim_mac #(
-        .INTERLEAVE(1)
-    ) u_mac (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(flush_i),
-        .valid_i(pre_valid_q),
-        .first_i(pre_first_q),
-        .last_i (pre_last_q),
-        .coef_i (pre_coef_q[m]),
-        .data_i (pre_sum_q[m]),
-        .valid_o(mac_valid[m]),
-        .sum_o  (mac_sum[m])
-    );
+  always_comb begin
+    for (int m = 0; m < MACS; m++) begin
+      mac_coef[m] = pre_coef_q[m];
+      mac_data[m] = pre_sum_q[m];
+    end
   end
 
-  // Lane tag, from the last read of a lane to the multiplier output
+  mbt_decim_mac #(
+      .PRODUCTS  (MACS),
+      .INTERLEAVE(1)
+  ) u_mac (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(pre_valid_q),
+      .first_i(pre_first_q),
+      .last_i (pre_last_q),
+      .coef_i (mac_coef),
+      .data_i (mac_data),
+      .valid_o(mac_valid),
+      .sum_o  (mac_sum)
+  );
+
+  // Lane tag, from the last read of a lane to the accumulator output
   logic [LANE_W-1:0] tag_q[TAG_DELAY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,53 +208,10 @@ module mbt_comp_fir
     end
   end
 
-  // Sum of the four multipliers, lower chunk
-  logic [25:0] low_total;
-  logic [23:0] low_total_q;
-  logic [1:0] low_carry_q;
-  logic signed [23:0] high_part_q[MACS];
-  logic low_valid_q;
-  logic [LANE_W-1:0] low_lane_q;
-
-  always_comb begin
-    low_total = '0;
-    for (int m = 0; m < MACS; m++) begin
-      low_total = low_total + 26'(mac_sum[m][23:0]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_total_q <= '0;
-      low_carry_q <= '0;
-      low_valid_q <= 1'b0;
-      low_lane_q  <= '0;
-      for (int m = 0; m < MACS; m++) begin
-        high_part_q[m] <= '0;
-      end
-    end else begin
-      low_valid_q <= mac_valid[0] && !flush_i;
-      low_total_q <= low_total[23:0];
-      low_carry_q <= low_total[25:24];
-      low_lane_q  <= tag_q[TAG_DELAY-1];
-      for (int m = 0; m < MACS; m++) begin
-        high_part_q[m] <= mac_sum[m][47:24];
-      end
-    end
-  end
-
-  // Upper chunk
-  logic signed [23:0] high_total;
-  logic signed [47:0] total_q;
-  logic total_valid_q;
-  logic [LANE_W-1:0] total_lane_q;
-
-  always_comb begin
-    high_total = 24'($signed({1'b0, low_carry_q}));
-    for (int m = 0; m < MACS; m++) begin
-      high_total = high_total + high_part_q[m];
-    end
-  end
+  // Sum register ahead of the rounding
+  logic signed [      47:0] total_q;
+  logic                     total_valid_q;
+  logic        [LANE_W-1:0] total_lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,9 +219,11 @@ module mbt_comp_fir
       total_valid_q <= 1'b0;
       total_lane_q  <= '0;
     end else begin
-      total_valid_q <= low_valid_q && !flush_i;
-      total_q       <= {high_total, low_total_q};
-      total_lane_q  <= low_lane_q;
+      total_valid_q <= mac_valid && !flush_i;
+      total_lane_q  <= tag_q[TAG_DELAY-1];
+      if (mac_valid) begin
+        total_q <= mac_sum;
+      end
     end
   end
 
@@ -335,10 +268,8 @@ module mbt_comp_fir
   end
 
   // Checks
-  `MBT_ASSERT(comp_lane_order_a, lane_i.valid |-> (lane_i.lane == expected_q), clk_i, rst_ni)
   `MBT_ASSERT(comp_pass_overrun_a, start |-> (!busy_q || pass_end), clk_i, rst_ni)
   `MBT_ASSERT(comp_read_hazard_a, (complete && busy_q && !start) |-> !offset_q, clk_i, rst_ni)
-  `MBT_ASSERT(comp_macs_aligned_a, mac_valid == {MACS{mac_valid[0]}}, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(comp_valid_known_a, lane_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -40,16 +40,20 @@ module mbt_decim
   lane_sample_t hb1_lane;
   logic         hb1_sat;
 
-  mbt_halfband_engine #(
-      .STAGES(1)
-  ) u_halfband1 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .active_i((hb_count != '0) ? HB_COUNT_W'(1) : '0),
-      .lane_i  (comp_lane),
-      .lane_o  (hb1_lane),
-      .sat_o   (hb1_sat)
+  lane_sample_t hb1_in;
+
+  always_comb begin
+    hb1_in       = comp_lane;
+    hb1_in.valid = comp_lane.valid && (hb_count != '0);
+  end
+
+  mbt_halfband u_halfband1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .lane_i (hb1_in),
+      .lane_o (hb1_lane),
+      .sat_o  (hb1_sat)
   );
 
   // Halfbands 2 to 6
@@ -122,22 +126,27 @@ module mbt_decim
   end
 
   // Set assembly
+  // The set index steps in the clock after a set leaves, so the incrementer
+  // starts from registers and not from the FIR valid, which the flush gates.
   cplx_t [   CHANNELS-1:0] gather_q;
   logic                    set_done;
+  logic                    set_sent_q;
   logic  [SET_INDEX_W-1:0] index_q;
 
   assign set_done = fir_valid && (fir_channel == CHANNEL_W'(CHANNELS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_in_q <= '0;
-      sticky_q <= '0;
-      gather_q <= '0;
-      index_q  <= '0;
-      set_o    <= '0;
+      sat_in_q   <= '0;
+      sticky_q   <= '0;
+      gather_q   <= '0;
+      set_sent_q <= 1'b0;
+      index_q    <= '0;
+      set_o      <= '0;
     end else begin
       sat_in_q    <= sat_i & FRONTEND_FLAGS;
       set_o.valid <= 1'b0;
+      set_sent_q  <= set_done;
 
       if (fir_valid) begin
         gather_q[fir_channel] <= fir_sample;
@@ -150,9 +159,12 @@ module mbt_decim
         set_o.flags          <= sticky_q | events;
         set_o.ch             <= gather_q;
         set_o.ch[CHANNELS-1] <= fir_sample;
-        index_q              <= index_q + 1'b1;
       end else begin
         sticky_q <= sticky_q | events;
+      end
+
+      if (set_sent_q) begin
+        index_q <= index_q + 1'b1;
       end
 
       if (flush_i) begin
@@ -185,6 +197,7 @@ module mbt_decim
   `MBT_ASSERT(decim_channel_order_a, fir_valid |-> (fir_channel == expected_channel_q), clk_i,
               rst_ni)
   `MBT_ASSERT(decim_one_valid_a, set_o.valid |=> !set_o.valid, clk_i, rst_ni)
+  `MBT_ASSERT(decim_set_spacing_a, set_done |-> !set_sent_q, clk_i, rst_ni)
   `MBT_ASSERT(decim_index_step_a, set_o.valid |-> (set_o.index == expected_index_q), clk_i, rst_ni)
   `MBT_ASSERT(decim_sat_sticky_a, (|events && !set_done) |=> (sticky_q & $past(events)) == $past
                                   (events), clk_i, rst_ni)

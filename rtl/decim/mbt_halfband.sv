@@ -1,22 +1,17 @@
-// One halfband stage of a halfband engine: input staging, the register delay
-// line of all eight lanes and the decimation phase. Every second input
-// instant raises a request, and the engine reads the folded tap pairs through
-// the read port until it reports the pass done. The delay line has one spare
-// entry so the pass can read on while the next instant shifts in.
+// Halfband 1, decimating by 2 and shared by the eight lanes. A full input
+// instant shifts into a register delay line when its lane 7 arrives, and
+// every second instant starts one pass of 8 lanes x 6 steps: five folded tap
+// pairs and the centre tap into one multiplier. The delay line has one spare
+// entry so a pass can read on while the next instant shifts in.
 module mbt_halfband
   import mbt_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      flush_i,
-    input  lane_sample_t              lane_i,
-    output logic                      request_o,
-    input  logic                      grant_i,
-    input  logic                      done_i,
-    input  logic         [LANE_W-1:0] read_lane_i,
-    input  logic         [       2:0] read_index_i,
-    output data_t                     read_a_o,
-    output data_t                     read_b_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         flush_i,
+    input  lane_sample_t lane_i,
+    output lane_sample_t lane_o,
+    output logic         sat_o
 );
 
   `include "mbt_assert.svh"
@@ -24,126 +19,221 @@ module mbt_halfband
   localparam int unsigned TAPS = mbt_decim_coefs::HB_TAPS;
   localparam int unsigned PAIRS = (TAPS + 1) / 4;
   localparam int unsigned CENTRE = (TAPS - 1) / 2;
+  localparam int unsigned STEPS = PAIRS + 1;
+  localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned DEPTH = TAPS + 1;
+  localparam int unsigned TAG_DELAY = 5;
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
-
-  // Input staging
-  data_t              staged_q   [LANES-1];
-  logic  [LANE_W-1:0] expected_q;
-  logic               complete;
-
-  assign complete = lane_i.valid && (lane_i.lane == LAST_LANE) && !flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int l = 0; l < LANES - 1; l++) begin
-        staged_q[l] <= '0;
-      end
-      expected_q <= '0;
-    end else if (flush_i) begin
-      expected_q <= '0;
-    end else if (lane_i.valid) begin
-      if (lane_i.lane != LAST_LANE) begin
-        staged_q[lane_i.lane] <= lane_i.data;
-      end
-      expected_q <= lane_i.lane + 1'b1;
-    end
-  end
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
 
   // Delay line
-  data_t delay_q[DEPTH][LANES];
+  logic                         complete;
+  data_t [DEPTH-1:0][LANES-1:0] delay_q;
+
+  mbt_lane_delay #(
+      .DEPTH(DEPTH)
+  ) u_delay (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .lane_i    (lane_i),
+      .complete_o(complete),
+      .delay_o   (delay_q)
+  );
+
+  // Pass control
+  logic              phase_q;
+  logic              busy_q;
+  logic              offset_q;
+  logic [LANE_W-1:0] pass_lane_q;
+  logic [STEP_W-1:0] step_q;
+  logic              start;
+  logic              pass_end;
+
+  assign start = complete && phase_q;
+  assign pass_end = busy_q && (pass_lane_q == LAST_LANE) && (step_q == LAST_STEP);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int t = 0; t < DEPTH; t++) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[t][l] <= '0;
-        end
-      end
+      phase_q     <= 1'b0;
+      busy_q      <= 1'b0;
+      offset_q    <= 1'b0;
+      pass_lane_q <= '0;
+      step_q      <= '0;
     end else if (flush_i) begin
-      for (int t = 0; t < DEPTH; t++) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[t][l] <= '0;
-        end
-      end
-    end else if (complete) begin
-      for (int l = 0; l < LANES - 1; l++) begin
-        delay_q[0][l] <= staged_q[l];
-      end
-      delay_q[0][LANES-1] <= lane_i.data;
-      for (int t = 1; t < DEPTH; t++) begin
-        delay_q[t] <= delay_q[t-1];
-      end
-    end
-  end
-
-  // Request and read offset
-  logic phase_q;
-  logic held_q;
-  logic granted_q;
-  logic offset_q;
-  logic odd_instant;
-
-  assign odd_instant = complete && phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q   <= 1'b0;
-      held_q    <= 1'b0;
-      granted_q <= 1'b0;
-      offset_q  <= 1'b0;
-    end else if (flush_i) begin
-      phase_q   <= 1'b0;
-      held_q    <= 1'b0;
-      granted_q <= 1'b0;
-      offset_q  <= 1'b0;
+      phase_q     <= 1'b0;
+      busy_q      <= 1'b0;
+      offset_q    <= 1'b0;
+      pass_lane_q <= '0;
+      step_q      <= '0;
     end else begin
       if (complete) begin
         phase_q <= !phase_q;
       end
 
-      if (odd_instant) begin
-        held_q    <= 1'b1;
-        granted_q <= 1'b0;
-        offset_q  <= 1'b0;
+      if (busy_q) begin
+        if (step_q == LAST_STEP) begin
+          step_q      <= '0;
+          pass_lane_q <= pass_lane_q + 1'b1;
+        end else begin
+          step_q <= step_q + 1'b1;
+        end
+      end
+
+      if (start) begin
+        busy_q      <= 1'b1;
+        offset_q    <= 1'b0;
+        pass_lane_q <= '0;
+        step_q      <= '0;
       end else begin
-        if (grant_i) begin
-          granted_q <= 1'b1;
+        if (pass_end) begin
+          busy_q <= 1'b0;
         end
-        if (done_i) begin
-          held_q    <= 1'b0;
-          granted_q <= 1'b0;
-        end
-        if (complete && held_q && !done_i) begin
+        if (complete && busy_q) begin
           offset_q <= 1'b1;
         end
       end
     end
   end
 
-  assign request_o = held_q && !granted_q;
+  // Tap reads, the centre tap alone in the last step
+  logic  [LANE_W-1:0] read_lane_q;
+  logic               read_valid_q;
+  logic               read_first_q;
+  logic               read_last_q;
+  data_t              read_a_q;
+  data_t              read_b_q;
+  coef_t              read_coef_q;
 
-  // Read port
-  always_comb begin
-    read_a_o = '0;
-    read_b_o = '0;
-    for (int j = 0; j < PAIRS; j++) begin
-      if (read_index_i == 3'(j)) begin
-        read_a_o = delay_q[2*j+int'(offset_q)][read_lane_i];
-        read_b_o = delay_q[TAPS-1-2*j+int'(offset_q)][read_lane_i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_lane_q  <= '0;
+      read_valid_q <= 1'b0;
+      read_first_q <= 1'b0;
+      read_last_q  <= 1'b0;
+      read_a_q     <= '0;
+      read_b_q     <= '0;
+      read_coef_q  <= '0;
+    end else begin
+      read_valid_q <= busy_q && !flush_i;
+      read_lane_q  <= pass_lane_q;
+      read_first_q <= (step_q == '0);
+      read_last_q  <= (step_q == LAST_STEP);
+      read_a_q     <= delay_q[CENTRE+int'(offset_q)][pass_lane_q];
+      read_b_q     <= '0;
+      read_coef_q  <= mbt_decim_coefs::HB_COEF[CENTRE];
+      for (int j = 0; j < PAIRS; j++) begin
+        if (step_q == STEP_W'(j)) begin
+          read_a_q    <= delay_q[2*j+int'(offset_q)][pass_lane_q];
+          read_b_q    <= delay_q[TAPS-1-2*j+int'(offset_q)][pass_lane_q];
+          read_coef_q <= mbt_decim_coefs::HB_COEF[2*j];
+        end
       end
-    end
-    if (read_index_i == 3'(PAIRS)) begin
-      read_a_o = delay_q[CENTRE+int'(offset_q)][read_lane_i];
     end
   end
 
+  // Pair sum
+  logic                   pre_valid_q;
+  logic                   pre_first_q;
+  logic                   pre_last_q;
+  logic signed [DATA_W:0] pre_sum_q;
+  coef_t                  pre_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_valid_q <= 1'b0;
+      pre_first_q <= 1'b0;
+      pre_last_q  <= 1'b0;
+      pre_sum_q   <= '0;
+      pre_coef_q  <= '0;
+    end else begin
+      pre_valid_q <= read_valid_q && !flush_i;
+      pre_first_q <= read_first_q;
+      pre_last_q  <= read_last_q;
+      pre_sum_q   <= (DATA_W + 1)'(read_a_q) + (DATA_W + 1)'(read_b_q);
+      pre_coef_q  <= read_coef_q;
+    end
+  end
+
+  // Multiplier
+  logic               mac_valid;
+  logic signed [47:0] mac_sum;
+
+  mbt_decim_mac #(
+      .PRODUCTS  (1),
+      .INTERLEAVE(1)
+  ) u_mac (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(pre_valid_q),
+      .first_i(pre_first_q),
+      .last_i (pre_last_q),
+      .coef_i (pre_coef_q),
+      .data_i (pre_sum_q),
+      .valid_o(mac_valid),
+      .sum_o  (mac_sum)
+  );
+
+  // Lane tag, from the last read of a lane to the multiplier output
+  logic [LANE_W-1:0] tag_q[TAG_DELAY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < TAG_DELAY; i++) begin
+        tag_q[i] <= '0;
+      end
+    end else begin
+      tag_q[0] <= read_lane_q;
+      for (int i = 1; i < TAG_DELAY; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  // Requantize
+  logic               round_valid;
+  data_t              round_data;
+  logic               round_sat;
+  logic  [LANE_W-1:0] out_lane_q     [2];
+  logic  [       1:0] flush_shadow_q;
+
+  mbt_round_sat #(
+      .IN_W (48),
+      .OUT_W(DATA_W),
+      .SHIFT(COEF_W - 1)
+  ) u_round (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mac_valid && !flush_i),
+      .data_i (mac_sum),
+      .valid_o(round_valid),
+      .data_o (round_data),
+      .sat_o  (round_sat)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_lane_q[0]  <= '0;
+      out_lane_q[1]  <= '0;
+      flush_shadow_q <= '0;
+    end else begin
+      out_lane_q[0]  <= tag_q[TAG_DELAY-1];
+      out_lane_q[1]  <= out_lane_q[0];
+      flush_shadow_q <= {flush_shadow_q[0], flush_i};
+    end
+  end
+
+  always_comb begin
+    lane_o.valid = round_valid && !flush_i && !(|flush_shadow_q);
+    lane_o.lane  = out_lane_q[1];
+    lane_o.data  = round_data;
+    sat_o        = round_sat && lane_o.valid;
+  end
+
   // Checks
-  `MBT_ASSERT(hb_lane_order_a, lane_i.valid |-> (lane_i.lane == expected_q), clk_i, rst_ni)
-  `MBT_ASSERT(hb_request_overrun_a, odd_instant |-> (!held_q || done_i), clk_i, rst_ni)
-  `MBT_ASSERT(hb_read_hazard_a, (complete && held_q && !done_i && !odd_instant) |-> !offset_q,
-              clk_i, rst_ni)
-  `MBT_ASSERT(hb_grant_has_request_a, grant_i |-> request_o, clk_i, rst_ni)
-  `MBT_ASSERT_KNOWN(hb_request_known_a, request_o, clk_i, rst_ni)
+  `MBT_ASSERT(hb_pass_overrun_a, start |-> (!busy_q || pass_end), clk_i, rst_ni)
+  `MBT_ASSERT(hb_read_hazard_a, (complete && busy_q && !start) |-> !offset_q, clk_i, rst_ni)
+  `MBT_ASSERT_KNOWN(hb_valid_known_a, lane_o.valid, clk_i, rst_ni)
 
 endmodule

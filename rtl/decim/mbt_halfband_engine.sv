@@ -1,7 +1,10 @@
-// Halfband engine: STAGES cascaded halfband stages that share one multiplier.
-// A pass serves one output instant of one stage, 8 lanes x 6 products, and
-// the lowest waiting stage goes first. Each output lane goes on to the next
-// active stage, or leaves the engine when its stage is the last active one.
+// Shared engine for halfbands 2 to 6 with one multiplier. The lane history of
+// every stage sits in two one-port RAM banks as circular buffers, one word
+// per channel and input instant holding its in-phase and quadrature samples.
+// A pass serves one output instant of one stage, 8 lanes x 6 steps, and the
+// lowest waiting stage goes first. The reads of an in-phase lane fetch the
+// quadrature lane's taps too, so both banks are free for writes while the
+// quadrature lane is computed.
 module mbt_halfband_engine
   import mbt_pkg::*;
 #(
@@ -22,175 +25,458 @@ module mbt_halfband_engine
   localparam int unsigned TAPS = mbt_decim_coefs::HB_TAPS;
   localparam int unsigned PAIRS = (TAPS + 1) / 4;
   localparam int unsigned CENTRE = (TAPS - 1) / 2;
-  localparam logic [2:0] LAST_INDEX = 3'(PAIRS);
+  localparam int unsigned STEPS = PAIRS + 1;
+  localparam int unsigned STEP_W = $clog2(STEPS);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
-  localparam int unsigned TAG_DELAY = 6;
+  localparam int unsigned TAG_DELAY = 7;
+
+  // Instants are counted modulo 32 per stage. An odd instant n = 2m + 1
+  // completes output m. Odd samples live in 8 slots per bank and even ones,
+  // read only as the centre tap, in 4.
+  localparam int unsigned INSTANT_W = 5;
+  localparam int unsigned OUTPUT_W = INSTANT_W - 1;
+  localparam int unsigned FILL_W = 4;
+  localparam int unsigned ODD_SLOT_W = 3;
+  localparam int unsigned EVEN_SLOT_W = 2;
+  localparam int unsigned ODD_WORDS = STAGES * CHANNELS << ODD_SLOT_W;
+  localparam int unsigned EVEN_WORDS = STAGES * CHANNELS << EVEN_SLOT_W;
+  localparam int unsigned RAM_DEPTH = 1 << $clog2(ODD_WORDS + EVEN_WORDS);
+  localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned WORD_W = 2 * DATA_W;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [INSTANT_W-1:0] instant_t;
+  typedef logic [OUTPUT_W-1:0] output_t;
+  typedef logic [FILL_W-1:0] fill_t;
 
   typedef struct packed {
     logic [STAGE_W-1:0] stage;
     logic [LANE_W-1:0]  lane;
   } tag_t;
 
-  // Stages
+  typedef struct packed {
+    logic               valid;
+    logic [STAGE_W-1:0] stage;
+    output_t            index;
+    fill_t              fill;
+    logic [LANE_W-1:0]  lane;
+    logic [STEP_W-1:0]  step;
+  } point_t;
+
+  typedef struct packed {
+    logic  bank;
+    addr_t addr;
+  } location_t;
+
+  // RAM location of a channel's sample of instant n in a stage. The bank is
+  // bit 1 of n, so the two taps of a folded pair always sit in different
+  // banks.
+  function automatic location_t locate(logic [STAGE_W-1:0] stage, logic [CHANNEL_W-1:0] channel,
+                                       instant_t instant);
+    location_t location;
+    location.bank = instant[1];
+    if (instant[0]) begin
+      location.addr = addr_t'({stage, channel, instant[INSTANT_W-1:2]});
+    end else begin
+      location.addr = addr_t'(ODD_WORDS) + addr_t'({stage, channel, instant[EVEN_SLOT_W+1:2]});
+    end
+    return location;
+  endfunction
+
+  // Stage inputs
   lane_sample_t               stage_in       [STAGES];
   lane_sample_t               feedback;
-  logic         [ STAGES-1:0] request;
-  logic         [ STAGES-1:0] grant;
-  logic         [ STAGES-1:0] done;
-  data_t                      read_a         [STAGES];
-  data_t                      read_b         [STAGES];
-  logic         [STAGE_W-1:0] pass_stage_q;
-  logic         [ LANE_W-1:0] pass_lane_q;
-  logic         [        2:0] pass_index_q;
-  logic                       out_valid;
   logic         [STAGE_W-1:0] feedback_stage;
-  logic                       to_next;
 
   always_comb begin
-    for (int j = 0; j < STAGES; j++) begin
-      stage_in[j] = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      stage_in[s] = '0;
     end
     if (active_i != '0) begin
       stage_in[0] = lane_i;
     end
-    for (int j = 1; j < STAGES; j++) begin
-      if (feedback.valid && 32'(feedback_stage) == j - 1) begin
-        stage_in[j] = feedback;
+    for (int s = 1; s < STAGES; s++) begin
+      if (feedback.valid && 32'(feedback_stage) == s - 1) begin
+        stage_in[s] = feedback;
       end
+    end
+    for (int s = 0; s < STAGES; s++) begin
+      stage_in[s].valid = stage_in[s].valid && !flush_i;
     end
   end
 
-  for (genvar j = 0; j < STAGES; j++) begin : g_stage
-    mbt_halfband u_halfband (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (flush_i),
-        .lane_i      (stage_in[j]),
-        .request_o   (request[j]),
-        .grant_i     (grant[j]),
-        .done_i      (done[j]),
-        .read_lane_i (pass_lane_q),
-        .read_index_i(pass_index_q),
-        .read_a_o    (read_a[j]),
-        .read_b_o    (read_b[j])
-    );
+  // Instant counters and requests
+  instant_t              instant_q    [STAGES];
+  fill_t                 fill_q       [STAGES];
+  logic     [LANE_W-1:0] expected_q   [STAGES];
+  logic     [STAGES-1:0] waiting_q;
+  output_t               wait_index_q [STAGES];
+  fill_t                 wait_fill_q  [STAGES];
+  logic     [STAGES-1:0] arrival;
+  logic     [STAGES-1:0] request;
+  output_t               request_index[STAGES];
+  fill_t                 request_fill [STAGES];
+
+  // A request is seen in the clock of the lane 7 that completes the instant,
+  // and is held until the engine grants it.
+  always_comb begin
+    for (int s = 0; s < STAGES; s++) begin
+      arrival[s] = stage_in[s].valid && (stage_in[s].lane == LAST_LANE) && instant_q[s][0];
+      request[s] = waiting_q[s] || arrival[s];
+      request_index[s] = waiting_q[s] ? wait_index_q[s] : instant_q[s][INSTANT_W-1:1];
+      request_fill[s] = waiting_q[s] ? wait_fill_q[s] : fill_q[s];
+    end
   end
 
   // Arbiter, lowest stage first
-  logic busy_q;
-  logic pass_end;
+  logic                  busy_q;
+  logic                  grant_valid;
+  logic    [STAGE_W-1:0] grant_stage;
+  output_t               grant_index;
+  fill_t                 grant_fill;
+  logic    [ STAGES-1:0] grant;
 
   always_comb begin
-    grant = '0;
+    grant_valid = 1'b0;
+    grant_stage = '0;
+    grant_index = '0;
+    grant_fill  = '0;
+    grant       = '0;
     if (!busy_q && !flush_i) begin
-      for (int j = STAGES - 1; j >= 0; j--) begin
-        if (request[j]) begin
-          grant = '0;
-          grant[j] = 1'b1;
+      for (int s = STAGES - 1; s >= 0; s--) begin
+        if (request[s]) begin
+          grant_valid = 1'b1;
+          grant_stage = STAGE_W'(s);
+          grant_index = request_index[s];
+          grant_fill  = request_fill[s];
+          grant       = '0;
+          grant[s]    = 1'b1;
         end
       end
     end
   end
 
-  assign pass_end = busy_q && (pass_lane_q == LAST_LANE) && (pass_index_q == LAST_INDEX);
-
-  always_comb begin
-    done = '0;
-    if (pass_end) begin
-      done[pass_stage_q] = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      pass_stage_q <= '0;
-      pass_lane_q  <= '0;
-      pass_index_q <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        instant_q[s]    <= '0;
+        fill_q[s]       <= '0;
+        expected_q[s]   <= '0;
+        wait_index_q[s] <= '0;
+        wait_fill_q[s]  <= '0;
+      end
+      waiting_q <= '0;
     end else if (flush_i) begin
-      busy_q       <= 1'b0;
-      pass_stage_q <= '0;
-      pass_lane_q  <= '0;
-      pass_index_q <= '0;
-    end else if (busy_q) begin
-      if (pass_index_q == LAST_INDEX) begin
-        pass_index_q <= '0;
-        pass_lane_q  <= pass_lane_q + 1'b1;
-        if (pass_lane_q == LAST_LANE) begin
-          busy_q <= 1'b0;
-        end
-      end else begin
-        pass_index_q <= pass_index_q + 1'b1;
+      for (int s = 0; s < STAGES; s++) begin
+        instant_q[s]  <= '0;
+        fill_q[s]     <= '0;
+        expected_q[s] <= '0;
       end
-    end else if (|grant) begin
-      busy_q       <= 1'b1;
-      pass_lane_q  <= '0;
-      pass_index_q <= '0;
-      for (int j = 0; j < STAGES; j++) begin
-        if (grant[j]) begin
-          pass_stage_q <= STAGE_W'(j);
+      waiting_q <= '0;
+    end else begin
+      for (int s = 0; s < STAGES; s++) begin
+        if (stage_in[s].valid) begin
+          expected_q[s] <= stage_in[s].lane + 1'b1;
+          if (stage_in[s].lane == LAST_LANE) begin
+            instant_q[s] <= instant_q[s] + 1'b1;
+          end
         end
+        if (arrival[s]) begin
+          if (fill_q[s] != '1) begin
+            fill_q[s] <= fill_q[s] + 1'b1;
+          end
+          wait_index_q[s] <= instant_q[s][INSTANT_W-1:1];
+          wait_fill_q[s]  <= fill_q[s];
+        end
+        waiting_q[s] <= request[s] && !grant[s];
       end
     end
   end
 
-  // Tap reads
-  data_t stage_a;
-  data_t stage_b;
+  // Pass counters
+  // The read point of a granted pass is taken from the request in the same
+  // clock, and the counters hold the next point.
+  point_t point;
+  point_t pass_q;
 
   always_comb begin
-    stage_a = '0;
-    stage_b = '0;
-    for (int j = 0; j < STAGES; j++) begin
-      if (pass_stage_q == STAGE_W'(j)) begin
-        stage_a = read_a[j];
-        stage_b = read_b[j];
-      end
+    if (grant_valid) begin
+      point = '{
+          valid: 1'b1,
+          stage: grant_stage,
+          index: grant_index,
+          fill: grant_fill,
+          lane: '0,
+          step: '0
+      };
+    end else begin
+      point       = pass_q;
+      point.valid = busy_q;
     end
   end
 
-  logic  read_valid_q;
-  logic  read_first_q;
-  logic  read_last_q;
-  tag_t  read_tag_q;
-  data_t read_a_q;
-  data_t read_b_q;
-  coef_t read_coef_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_first_q <= 1'b0;
-      read_last_q  <= 1'b0;
-      read_tag_q   <= '0;
-      read_a_q     <= '0;
-      read_b_q     <= '0;
-      read_coef_q  <= '0;
+      busy_q <= 1'b0;
+      pass_q <= '0;
+    end else if (flush_i) begin
+      busy_q <= 1'b0;
+      pass_q <= '0;
     end else begin
-      read_valid_q <= busy_q && !flush_i;
-      read_first_q <= (pass_index_q == '0);
-      read_last_q  <= (pass_index_q == LAST_INDEX);
-      read_tag_q   <= '{stage: pass_stage_q, lane: pass_lane_q};
-      read_a_q     <= stage_a;
-      read_b_q     <= stage_b;
-      read_coef_q  <= mbt_decim_coefs::HB_COEF[CENTRE];
-      for (int j = 0; j < PAIRS; j++) begin
-        if (pass_index_q == 3'(j)) begin
-          read_coef_q <= mbt_decim_coefs::HB_COEF[2*j];
+      busy_q <= point.valid && !((point.lane == LAST_LANE) && (point.step == LAST_STEP));
+      if (point.valid) begin
+        pass_q <= point;
+        if (point.step == LAST_STEP) begin
+          pass_q.step <= '0;
+          pass_q.lane <= point.lane + 1'b1;
+        end else begin
+          pass_q.step <= point.step + 1'b1;
         end
       end
     end
   end
 
-  // Pair sum
-  logic               pre_valid_q;
-  logic               pre_first_q;
-  logic               pre_last_q;
-  logic signed [24:0] pre_sum_q;
-  coef_t              pre_coef_q;
+  // Tap addresses
+  // Pair i of output m reads odd instants 2(m - i) + 1 and 2(m - 9 + i) + 1,
+  // and the centre tap reads even instant 2m - 8. Taps from before the
+  // first instant after a flush are masked, so the RAM is never cleared.
+  logic                      read_pair;
+  logic                      read_centre;
+  logic      [CHANNEL_W-1:0] point_channel;
+  output_t                   index_a;
+  output_t                   index_b;
+  output_t                   index_centre;
+  location_t                 tap_a;
+  location_t                 tap_b;
+  location_t                 tap_centre;
+  logic                      zero_a;
+  logic                      zero_b;
+  logic                      zero_centre;
+
+  assign read_pair = point.valid && !point.lane[0] && (point.step != LAST_STEP);
+  assign read_centre = point.valid && !point.lane[0] && (point.step == LAST_STEP);
+  assign point_channel = point.lane[LANE_W-1:1];
+  assign index_a = point.index - OUTPUT_W'(point.step);
+  assign index_b = point.index - OUTPUT_W'(TAPS / 2) + OUTPUT_W'(point.step);
+  assign index_centre = point.index - OUTPUT_W'(CENTRE / 2);
+  assign tap_a = locate(point.stage, point_channel, {index_a, 1'b1});
+  assign tap_b = locate(point.stage, point_channel, {index_b, 1'b1});
+  assign tap_centre = locate(point.stage, point_channel, {index_centre, 1'b0});
+  assign zero_a = point.fill < FILL_W'(point.step);
+  assign zero_b = point.fill < FILL_W'(TAPS / 2) - FILL_W'(point.step);
+  assign zero_centre = point.fill < FILL_W'(CENTRE / 2);
+
+  // Write buffers, one per source
+  // Source 0 is the input of the lowest stage and source 1 the engine's own
+  // output on its way to the next stage. The in-phase sample waits for its
+  // quadrature partner, and the word waits for a clock in which its bank is
+  // not read.
+  localparam int unsigned SOURCES = 2;
+
+  lane_sample_t               source_lane   [SOURCES];
+  logic         [STAGE_W-1:0] source_stage  [SOURCES];
+  data_t                      held_q        [SOURCES];
+  logic         [SOURCES-1:0] pending_q;
+  location_t                  pending_at_q  [SOURCES];
+  word_t                      pending_word_q[SOURCES];
+  logic         [SOURCES-1:0] write_taken;
+
+  instant_t                   source_instant[SOURCES];
+
+  assign source_lane[0]  = stage_in[0];
+  assign source_stage[0] = '0;
+  assign source_lane[1]  = feedback;
+  assign source_stage[1] = feedback_stage + 1'b1;
+
+  always_comb begin
+    for (int k = 0; k < SOURCES; k++) begin
+      source_instant[k] = '0;
+      for (int s = 0; s < STAGES; s++) begin
+        if (source_stage[k] == STAGE_W'(s)) begin
+          source_instant[k] = instant_q[s];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pending_q <= '0;
+      for (int k = 0; k < SOURCES; k++) begin
+        held_q[k]         <= '0;
+        pending_at_q[k]   <= '0;
+        pending_word_q[k] <= '0;
+      end
+    end else if (flush_i) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q & ~write_taken;
+      for (int k = 0; k < SOURCES; k++) begin
+        if (source_lane[k].valid) begin
+          if (!source_lane[k].lane[0]) begin
+            held_q[k] <= source_lane[k].data;
+          end else begin
+            pending_q[k] <= 1'b1;
+            pending_at_q[k] <= locate(
+                source_stage[k], source_lane[k].lane[LANE_W-1:1], source_instant[k]
+            );
+            pending_word_q[k] <= {held_q[k], source_lane[k].data};
+          end
+        end
+      end
+    end
+  end
+
+  // RAM banks
+  // Reads take the bank, and a waiting write goes in the next clock that
+  // leaves its bank free, source 0 first.
+  logic  [1:0] bank_read;
+  logic  [1:0] bank_write;
+  addr_t       bank_addr  [2];
+  word_t       bank_wdata [2];
+  word_t       bank_rdata [2];
+
+  always_comb begin
+    write_taken = '0;
+    for (int b = 0; b < 2; b++) begin
+      bank_read[b]  = read_pair || (read_centre && (tap_centre.bank == 1'(b)));
+      bank_write[b] = 1'b0;
+      bank_wdata[b] = pending_word_q[0];
+      if (read_centre) begin
+        bank_addr[b] = tap_centre.addr;
+      end else if (tap_a.bank == 1'(b)) begin
+        bank_addr[b] = tap_a.addr;
+      end else begin
+        bank_addr[b] = tap_b.addr;
+      end
+      if (!bank_read[b] && !flush_i) begin
+        for (int k = 0; k < SOURCES; k++) begin
+          if (pending_q[k] && (pending_at_q[k].bank == 1'(b)) && !bank_write[b]) begin
+            bank_write[b]  = 1'b1;
+            bank_addr[b]   = pending_at_q[k].addr;
+            bank_wdata[b]  = pending_word_q[k];
+            write_taken[k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    mbt_ram_sp #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .ce_i   (bank_read[b] || bank_write[b]),
+        .we_i   (bank_write[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // Fetch stage, while the RAM reads
+  logic               fetch_valid_q;
+  logic               fetch_first_q;
+  logic               fetch_last_q;
+  logic               fetch_quadrature_q;
+  logic  [STEP_W-1:0] fetch_step_q;
+  tag_t               fetch_tag_q;
+  logic               fetch_bank_a_q;
+  logic               fetch_zero_a_q;
+  logic               fetch_zero_b_q;
+  coef_t              fetch_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q      <= 1'b0;
+      fetch_first_q      <= 1'b0;
+      fetch_last_q       <= 1'b0;
+      fetch_quadrature_q <= 1'b0;
+      fetch_step_q       <= '0;
+      fetch_tag_q        <= '0;
+      fetch_bank_a_q     <= 1'b0;
+      fetch_zero_a_q     <= 1'b0;
+      fetch_zero_b_q     <= 1'b0;
+      fetch_coef_q       <= '0;
+    end else begin
+      fetch_valid_q      <= point.valid && !flush_i;
+      fetch_first_q      <= (point.step == '0);
+      fetch_last_q       <= (point.step == LAST_STEP);
+      fetch_quadrature_q <= point.lane[0];
+      fetch_step_q       <= point.step;
+      fetch_tag_q        <= '{stage: point.stage, lane: point.lane};
+      fetch_bank_a_q     <= read_centre ? tap_centre.bank : tap_a.bank;
+      fetch_zero_a_q     <= read_centre ? zero_centre : zero_a;
+      fetch_zero_b_q     <= read_centre || zero_b;
+      fetch_coef_q       <= mbt_decim_coefs::HB_COEF[CENTRE];
+      for (int j = 0; j < PAIRS; j++) begin
+        if (point.step == STEP_W'(j)) begin
+          fetch_coef_q <= mbt_decim_coefs::HB_COEF[2*j];
+        end
+      end
+    end
+  end
+
+  // Read stage, taps in registers
+  word_t              word_a;
+  word_t              word_b;
+  logic               read_valid_q;
+  logic               read_first_q;
+  logic               read_last_q;
+  logic               read_quadrature_q;
+  logic  [STEP_W-1:0] read_step_q;
+  tag_t               read_tag_q;
+  coef_t              read_coef_q;
+  word_t              read_a_q;
+  word_t              read_b_q;
+
+  assign word_a = fetch_zero_a_q ? '0 : bank_rdata[fetch_bank_a_q];
+  assign word_b = fetch_zero_b_q ? '0 : bank_rdata[!fetch_bank_a_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q      <= 1'b0;
+      read_first_q      <= 1'b0;
+      read_last_q       <= 1'b0;
+      read_quadrature_q <= 1'b0;
+      read_step_q       <= '0;
+      read_tag_q        <= '0;
+      read_coef_q       <= '0;
+      read_a_q          <= '0;
+      read_b_q          <= '0;
+    end else begin
+      read_valid_q      <= fetch_valid_q && !flush_i;
+      read_first_q      <= fetch_first_q;
+      read_last_q       <= fetch_last_q;
+      read_quadrature_q <= fetch_quadrature_q;
+      read_step_q       <= fetch_step_q;
+      read_tag_q        <= fetch_tag_q;
+      read_coef_q       <= fetch_coef_q;
+      if (fetch_valid_q && !fetch_quadrature_q) begin
+        read_a_q <= word_a;
+        read_b_q <= word_b;
+      end
+    end
+  end
+
+  // Pair sums
+  // The quadrature sums of an in-phase lane wait six clocks for their lane.
+  logic signed [DATA_W:0] quadrature_q[STEPS];
+  logic                   pre_valid_q;
+  logic                   pre_first_q;
+  logic                   pre_last_q;
+  logic signed [DATA_W:0] pre_sum_q;
+  coef_t                  pre_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < STEPS; i++) begin
+        quadrature_q[i] <= '0;
+      end
       pre_valid_q <= 1'b0;
       pre_first_q <= 1'b0;
       pre_last_q  <= 1'b0;
@@ -200,8 +486,21 @@ module mbt_halfband_engine
       pre_valid_q <= read_valid_q && !flush_i;
       pre_first_q <= read_first_q;
       pre_last_q  <= read_last_q;
-      pre_sum_q   <= 25'(read_a_q) + 25'(read_b_q);
       pre_coef_q  <= read_coef_q;
+      if (read_quadrature_q) begin
+        for (int i = 0; i < STEPS; i++) begin
+          if (read_step_q == STEP_W'(i)) begin
+            pre_sum_q <= quadrature_q[i];
+          end
+        end
+      end else begin
+        pre_sum_q <= (DATA_W + 1)'($signed(read_a_q[WORD_W-1:DATA_W])) +
+            (DATA_W + 1)'($signed(read_b_q[WORD_W-1:DATA_W]));
+      end
+      if (read_valid_q && !read_quadrature_q) begin
+        quadrature_q[read_step_q] <= (DATA_W + 1)'($signed(read_a_q[DATA_W-1:0])) +
+            (DATA_W + 1)'($signed(read_b_q[DATA_W-1:0]));
+      end
     end
   end
 
@@ -210,6 +509,7 @@ module mbt_halfband_engine
   logic signed [47:0] mac_sum;
 
   mbt_decim_mac #(
+      .PRODUCTS  (1),
       .INTERLEAVE(1)
   ) u_mac (
       .clk_i  (clk_i),
@@ -263,6 +563,9 @@ module mbt_halfband_engine
   end
 
   // Output routing
+  logic out_valid;
+  logic to_next;
+
   assign out_valid = round_valid && !flush_i && !(|flush_shadow_q);
   assign feedback_stage = tag_q[TAG_DELAY-1].stage;
   assign to_next = (32'(feedback_stage) + 1) < 32'(active_i);
@@ -279,6 +582,34 @@ module mbt_halfband_engine
   assign sat_o = round_sat && out_valid;
 
   // Checks
+  // A new request while the last one of its stage is waiting or in its pass
+  // would let the writes overtake the reads in the circular buffers.
+  logic [SOURCES-1:0] read_pending_hazard;
+
+  always_comb begin
+    for (int k = 0; k < SOURCES; k++) begin
+      read_pending_hazard[k] = pending_q[k] && bank_read[pending_at_q[k].bank]
+          && (bank_addr[pending_at_q[k].bank] == pending_at_q[k].addr);
+    end
+  end
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage_checks
+    `MBT_ASSERT(hb_lane_order_a, stage_in[s].valid |-> (stage_in[s].lane == expected_q[s]), clk_i,
+                rst_ni)
+    `MBT_ASSERT(hb_request_overrun_a,
+                arrival[s] |-> !(waiting_q[s] || (busy_q && (pass_q.stage == STAGE_W'(s)))), clk_i,
+                rst_ni)
+  end
+
+  for (genvar k = 0; k < SOURCES; k++) begin : g_source_checks
+    `MBT_ASSERT(
+        hb_write_overrun_a,
+        (source_lane[k].valid && source_lane[k].lane[0]) |-> (!pending_q[k] || write_taken[k]),
+        clk_i, rst_ni)
+    `MBT_ASSERT(hb_read_before_write_a, !read_pending_hazard[k], clk_i, rst_ni)
+  end
+
+  `MBT_ASSERT(hb_pair_banks_a, read_pair |-> (tap_a.bank != tap_b.bank), clk_i, rst_ni)
   `MBT_ASSERT(hb_one_grant_a, $onehot0(grant), clk_i, rst_ni)
   `MBT_ASSERT(hb_active_range_a, 32'(active_i) <= STAGES, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(hb_out_valid_known_a, lane_o.valid, clk_i, rst_ni)

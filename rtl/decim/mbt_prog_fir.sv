@@ -28,7 +28,7 @@ module mbt_prog_fir
   localparam logic [TAP_W-1:0] OLDEST_TAP = TAP_W'(FIR_TAPS - 1);
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
   localparam logic [CHANNEL_W-1:0] LAST_CHANNEL = CHANNEL_W'(CHANNELS - 1);
-  localparam int unsigned TAG_DELAY = 5;
+  localparam int unsigned TAG_DELAY = 6;
 
   // Decimation, out-of-range values clamped
   logic [FIR_DECIM_W-1:0] decim;
@@ -116,14 +116,37 @@ module mbt_prog_fir
   // Pass counters
   // Taps are read oldest first because later instants overwrite the oldest
   // slots of the circular buffer while a pass is still running.
+  // The first read of a pass is in the clock of its trigger, and the
+  // counters hold the next read.
   logic                 running_q;
   logic [    TAP_W-1:0] tap_q;
   logic [CHANNEL_W-1:0] channel_q;
   logic [   SLOT_W-1:0] base_q;
   logic [   SLOT_W-1:0] limit_q;
-  logic                 pass_end;
+  logic                 start;
+  logic                 point_valid;
+  logic [    TAP_W-1:0] point_tap;
+  logic [CHANNEL_W-1:0] point_channel;
+  logic [   SLOT_W-1:0] point_base;
+  logic [   SLOT_W-1:0] point_limit;
 
-  assign pass_end = running_q && (tap_q == '0) && (channel_q == LAST_CHANNEL);
+  assign start = trigger && !running_q;
+
+  always_comb begin
+    if (start) begin
+      point_valid   = 1'b1;
+      point_tap     = OLDEST_TAP;
+      point_channel = '0;
+      point_base    = slot_q;
+      point_limit   = (count_q > SLOT_W'(FIR_TAPS - 1)) ? SLOT_W'(FIR_TAPS - 1) : count_q;
+    end else begin
+      point_valid   = running_q;
+      point_tap     = tap_q;
+      point_channel = channel_q;
+      point_base    = base_q;
+      point_limit   = limit_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,19 +159,14 @@ module mbt_prog_fir
       running_q <= 1'b0;
       tap_q     <= '0;
       channel_q <= '0;
-    end else if (trigger && (!running_q || pass_end)) begin
-      running_q <= 1'b1;
-      tap_q     <= OLDEST_TAP;
-      channel_q <= '0;
-      base_q    <= slot_q;
-      limit_q   <= (count_q > SLOT_W'(FIR_TAPS - 1)) ? SLOT_W'(FIR_TAPS - 1) : count_q;
-    end else if (running_q) begin
-      channel_q <= channel_q + 1'b1;
-      if (channel_q == LAST_CHANNEL) begin
-        tap_q <= tap_q - 1'b1;
-        if (tap_q == '0) begin
-          running_q <= 1'b0;
-        end
+    end else if (point_valid) begin
+      running_q <= !((point_tap == '0) && (point_channel == LAST_CHANNEL));
+      tap_q     <= point_tap;
+      channel_q <= point_channel + 1'b1;
+      base_q    <= point_base;
+      limit_q   <= point_limit;
+      if (point_channel == LAST_CHANNEL) begin
+        tap_q <= point_tap - 1'b1;
       end
     end
   end
@@ -161,15 +179,15 @@ module mbt_prog_fir
   logic [WORD_W-1:0] ram_rdata[2];
   logic [SLOT_W-1:0] read_slot;
 
-  assign read_slot = base_q - SLOT_W'(tap_q);
+  assign read_slot = point_base - SLOT_W'(point_tap);
 
   // Reads take the port, and a waiting write goes in the next free clock
   always_comb begin
     write_taken = '0;
     for (int r = 0; r < 2; r++) begin
-      ram_read[r]  = running_q && (channel_q[1] == 1'(r));
+      ram_read[r]  = point_valid && (point_channel[1] == 1'(r));
       ram_write[r] = 1'b0;
-      ram_addr[r]  = {channel_q[0], read_slot};
+      ram_addr[r]  = {point_channel[0], read_slot};
       ram_wdata[r] = pending_word_q[2*r];
       if (!ram_read[r]) begin
         if (pending_q[2*r]) begin
@@ -207,7 +225,7 @@ module mbt_prog_fir
   always_comb begin
     tap_coef = '0;
     for (int k = 0; k < FIR_TAPS; k++) begin
-      if (tap_q == TAP_W'(k)) begin
+      if (point_tap == TAP_W'(k)) begin
         tap_coef = coef_i[k];
       end
     end
@@ -231,12 +249,12 @@ module mbt_prog_fir
       read_channel_q <= '0;
       read_coef_q    <= '0;
     end else begin
-      read_valid_q   <= running_q && !flush_i;
-      read_first_q   <= (tap_q == OLDEST_TAP);
-      read_last_q    <= (tap_q == '0);
-      read_used_q    <= (SLOT_W'(tap_q) <= limit_q);
-      read_ram_q     <= channel_q[1];
-      read_channel_q <= channel_q;
+      read_valid_q   <= point_valid && !flush_i;
+      read_first_q   <= (point_tap == OLDEST_TAP);
+      read_last_q    <= (point_tap == '0);
+      read_used_q    <= (SLOT_W'(point_tap) <= point_limit);
+      read_ram_q     <= point_channel[1];
+      read_channel_q <= point_channel;
       read_coef_q    <= tap_coef;
     end
   end
@@ -348,7 +366,7 @@ module mbt_prog_fir
 
   // Checks
   `MBT_ASSERT(prog_lane_order_a, lane_i.valid |-> (lane_i.lane == expected_q), clk_i, rst_ni)
-  `MBT_ASSERT(prog_pass_overrun_a, trigger |-> (!running_q || pass_end), clk_i, rst_ni)
+  `MBT_ASSERT(prog_pass_overrun_a, trigger |-> !running_q, clk_i, rst_ni)
   `MBT_ASSERT(prog_write_overrun_a,
               in_quadrature |-> (!pending_q[in_channel] || write_taken[in_channel]), clk_i, rst_ni)
   `MBT_ASSERT(prog_macs_aligned_a, mac_valid[0] == mac_valid[1], clk_i, rst_ni)
