@@ -55,7 +55,8 @@ Benches
      - The FFT against NumPy, a carrier within half a bin, a carrier between
        sweep steps and at the span edge, a Doppler ramp with a search rate 1%
        wrong, a beacon beside a stronger wideband hump, sideband search,
-       narrow search, averaging, cancel in mid-FFT, and the 100-seed detection
+       narrow search, averaging, cancel in mid-FFT, a silent input whose
+       verified window lies on the floor, and the 100-seed detection
        statistic. Fed back to back with a behavioural NCO.
    * - ``acq_long``
      - ``mbt_acq``
