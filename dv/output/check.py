@@ -131,6 +131,7 @@ def main():
 
     load_cycles = [c for c, items in events.items() if any(k == "load" for k, _ in items)]
     config = [0, 0, 0]
+    headers = []
     totals = {"records": 0, "dropped": 0, "late": 0, "reject": 0, "free": 0, "missing": 0,
               "rejected": 0}
     for number, (start, stop) in enumerate(epochs):
@@ -168,6 +169,7 @@ def main():
                      f"{entry and entry['cycle']}: got {[hex(d) for d in data]}")
                 break
             trigger = entries[match]["cycle"]
+            headers.append((record[0][0], trigger, len(data)))
             reported.append(header & 0xFFFF)
             skipped.append(match - position)
             want_reject = any(previous_trigger < r <= trigger for r in rejects)
@@ -256,6 +258,22 @@ def main():
             fail(f"drain from cycle {begin}: {len(gaps)} clocks without a beat while TREADY was "
                  f"high and records were waiting, first after the beat of cycle {gaps[0][0]}")
         drains += 1
+
+    # Latency of a lone record: one clock into the queue, one for admission, n writes, two reads
+    singles = 0
+    for (begin, name), (finish, _) in zip(marks, marks[1:]):
+        if name != "single":
+            continue
+        for header, trigger, beats in headers:
+            if begin <= trigger < finish:
+                singles += 1
+                if header - trigger != beats + 4:
+                    fail(f"record of {beats} beats triggered in cycle {trigger} has its header on "
+                         f"the stream in cycle {header}, {header - trigger} clocks later, "
+                         f"expected {beats + 4}")
+        print(f"STREAM latency: {singles} lone records checked against n + 4 clocks")
+        if singles < 20:
+            fail(f"only {singles} lone records in the latency window")
 
     # With TREADY high all the time a record's beats are all committed before its header
     # leaves, so even while later records are written it gets a beat at least every other clock

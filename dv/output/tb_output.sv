@@ -476,6 +476,30 @@ module tb_output;
       mark("end");
     end
 
+    // Single records into an empty FIFO and an idle builder, for the latency
+    u_sink.ready_mode = u_sink.READY_ALWAYS;
+    mark("single");
+    for (int k = 0; k < 24; k++) begin
+      traffic(300, 0);
+      @(negedge clk);
+      clear_pulses();
+      randomize_fields();
+      case (k % 4)
+        0: status_req = 1'b1;
+        1: acq_status.event_kind = acq_event_e'($urandom_range(7, 1));
+        2: begin
+          meas.valid = 1'b1;
+          meas.last_index = next_index - 1;
+        end
+        default: begin
+          seq_state_e previous = seq_state;
+          while (seq_state == previous) seq_state = states[$urandom_range(6, 0)];
+        end
+      endcase
+    end
+    traffic(300, 0);
+    mark("end");
+
     // Triggers while the sink takes every beat
     mark("live");
     traffic(20_000, 20);
