@@ -274,6 +274,26 @@ then fits a 24-bit adder. The 13-bit residual keeps the phase truncation at
 0.39 LSB. An 11-bit residual would leave 1.57 LSB there, and the bound would
 miss the target.
 
+The front-end testbench measures the spurs of the sine unit on
+``nco_phase_o`` with a Kaiser-windowed FFT (``make test-frontend``). The
+measured levels sit 10 dB or more below the bound, which assumes that every
+error of a period lines up with one spectral line.
+
+==================================  ================  ==============
+Test                                Word              Worst spur
+==================================  ================  ==============
+``spur_typical``                    74.07 MHz         -132.4 dBc
+``spur_worst``                      200 MHz, offset   -125.2 dBc
+``spur_worst_cos``                  120 MHz, offset   -125.0 dBc
+``spur_fs12``                       50 MHz            -130.9 dBc
+``spur_search_fs3``                 162 phase words   -125.2 dBc
+``spur_search_fs5``                 162 phase words   -124.8 dBc
+``spur_search_fs8``                 162 phase words   -129.9 dBc
+``spur_search_fs12``                162 phase words   -123.4 dBc
+==================================  ================  ==============
+
+Each figure is the larger of the complex output and the cosine alone.
+
 Mixers
 ------
 
@@ -446,4 +466,11 @@ Module                               Property
 ``mbt_cic_comb``                     lanes leave in order 0 to 7 on consecutive
                                      clocks, and a new burst never overlaps one in
                                      progress
+``mbt_cic_comb``                     a comb delay read a clock ahead equals the
+                                     delay when its job uses it
+``mbt_sincos``                       ``s1`` and ``c1`` lie in 0 to 2^21 - 16, and
+                                     the negated residual angle equals ``-dr``
+``mbt_frontend_prefix_add``          every sum equals ``a + b + carry`` (an
+                                     immediate assertion, since the adder has no
+                                     clock)
 ===================================  ==============================================
