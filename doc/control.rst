@@ -236,8 +236,8 @@ computation had started. The top level restarts the measurement unit in the
 first clock of IDLE, which drops the measurement interval in progress, so no
 measurement record holds samples from before the stop. An interval whose last
 set came before the stop is still recorded. The assertions
-``idle_releases_nco_a``, ``idle_no_loop_write_a`` and
-``idle_drops_interval_a`` in ``mbt_top`` check this.
+``idle_releases_nco_a`` and ``idle_no_loop_write_a`` in ``mbt_top`` check the
+owner and the writes.
 
 The tracking mode follows the state as in the table. ``track_ctrl.load``
 pulses in the first clock of every change of NCO owner to tracking or

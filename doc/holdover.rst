@@ -386,11 +386,12 @@ nco_cmd_o           out    nco_cmd_t            one load per HOLDOVER visit
 status_o            out    holdover_status_t    levels, ``updated`` and ``sat`` pulses
 ==================  =====  ===================  ====================================
 
-The unit is split in two. ``mbt_holdover_sums`` keeps the sample labels, the
+Three modules sit inside. ``mbt_holdover_sums`` keeps the sample labels, the
 frequency sum, the lock flag and the loop rate, and hands a snapshot of each
 interval to ``mbt_holdover_tracker``, which runs the arithmetic above and the
-NCO load. ``mbt_holdover`` itself holds the C/N0 counts, the seed and the
-load arming.
+NCO load through ``mbt_holdover_engine`` (one add, subtract or multiply at a
+time). ``mbt_holdover`` itself holds the C/N0 counts, the seed and the load
+arming.
 
 ``holdover_status_t`` carries ``low``, ``loss``, ``recovered``, ``timeout``,
 ``loaded``, ``seeded``, ``fresh``, ``updated`` (pulse at the end of each

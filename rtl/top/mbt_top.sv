@@ -383,6 +383,8 @@ module mbt_top
               rst_n)
   `MBT_ASSERT(idle_no_loop_write_a,
               seq_state == SEQ_IDLE |-> !track_cmd.valid && !holdover_cmd.valid, clk_i, rst_n)
+  `MBT_COVER(stop_in_holdover_c, seq_state == SEQ_HOLDOVER && !enable, clk_i, rst_n)
+  `MBT_COVER(stop_in_reacquire_c, seq_state == SEQ_REACQUIRE && !enable, clk_i, rst_n)
 
 `ifndef SYNTHESIS
   // Bounds from HOLDOVER entry, counted in loop samples. The watch restarts
