@@ -280,6 +280,7 @@ module mbt_nco
       .sum_o  (freq_1_sum[F1_W:0]),
       .carry_o(freq_1_sum[F1_W+1])
   );
+
   // The top chunk's add write and its rate step (0 or -1, the sign of the
   // rate) are known a clock ahead, so they are merged into one addend then.
   // Only the carry from the middle chunk is left for the chunk's own clock.

@@ -61,9 +61,9 @@ module mbt_sincos
       .value_o(cosine_entry)
   );
 
-  // 3217 = 3 * 2^10 + 145 is pi * 2^10, so offset * 3217 splits into a
-  // product by 3 placed at bit 10 and a product by 145 with the rounding
-  // constant. Neither half has a carry into bit 10 of the other.
+  // 3217 (pi * 2^10, rounded) is 3 * 2^10 + 145, so offset * 3217 splits
+  // into a product by 3 placed at bit 10 and a product by 145 that carries the
+  // rounding constant. The two meet in a 16-bit add in stage 2.
   localparam logic signed [PARTIAL_W-1:0] ANGLE_ROUND = PARTIAL_W'(2 ** (ANGLE_SHIFT - 1));
 
   logic        [          5:0] valid_q;
