@@ -118,9 +118,11 @@ def input_completions(path):
                 continue
             clock += int(words[0])
             kind = int(words[1])
-            if kind == dc.KIND_FLUSH:
+            if kind in (dc.KIND_FLUSH, dc.KIND_RESET):
                 runs.append([])
                 staged = set()
+                if kind == dc.KIND_RESET:
+                    clock += int(words[3], 16)
             elif kind == dc.KIND_SAMPLE:
                 lane = int(words[2], 16)
                 staged.add(lane)

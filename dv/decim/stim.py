@@ -185,6 +185,32 @@ def write_files(test, out):
     return len(lines)
 
 
+def cut_h6(generator, kind):
+    """Halfbands 2 to 6 busy with their RAM passes when a flush or a reset cuts the stream.
+
+    The cut comes 120 instants after the last instant of a set, so no set is in flight, and
+    after lane 3 of an instant. The new run must not see any history the RAM still holds.
+    """
+    test = Test(6, 1, dc.design_fir(1, generator, skew=200))
+    instants = random_instants(generator, 60 * test.decimation)
+    offsets = pacing(generator, test.ratio, "random")
+    sets = len(dc.run_chain(instants[: 20 * test.decimation], 6, 1, test.coef).sets)
+    last = next(k for k in range(1, 20 * test.decimation + 1)
+                if len(dc.run_chain(instants[:k], 6, 1, test.coef).sets) == sets)
+    cut = last + 120
+    if len(dc.run_chain(instants[:cut], 6, 1, test.coef).sets) != sets:
+        raise ValueError("a set completes between the last set and the cut")
+    first = stream_from(instants[:cut], test.ratio, offsets)
+    partial = stream_from(instants[cut : cut + 1], test.ratio, offsets,
+                          start=first[-1].gap + test.ratio)[:4]
+    partial[0].gap = test.ratio - offsets[-1] + offsets[0] - 1
+    cut_line = dc.LaneInput(0, kind, data=5 if kind == dc.KIND_RESET else 0)
+    test.stream = first + partial + [cut_line]
+    test.stream += stream_from(instants[30 * test.decimation :], test.ratio, offsets)
+    test.info["cut"] = "reset" if kind == dc.KIND_RESET else "flush"
+    return test
+
+
 def build(name, generator):
     if name in TESTS:
         return TESTS[name](generator)
@@ -213,6 +239,8 @@ def build(name, generator):
         test.stream.append(dc.LaneInput(0, dc.KIND_FLUSH))
         test.stream += stream_from(instants[: 10 * test.decimation], test.ratio, offsets)
         return test
+    if name in ("flush_mid_h6", "reset_mid_h6"):
+        return cut_h6(generator, dc.KIND_FLUSH if name == "flush_mid_h6" else dc.KIND_RESET)
     if name == "sat_merge":
         test = bit_exact(generator, 0, 8, sets=40)
         samples = [i for i, item in enumerate(test.stream) if item.kind == dc.KIND_SAMPLE]

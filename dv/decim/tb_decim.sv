@@ -5,6 +5,7 @@ module tb_decim;
   localparam int unsigned KIND_SAMPLE = 0;
   localparam int unsigned KIND_FLUSH = 1;
   localparam int unsigned KIND_SAT = 2;
+  localparam int unsigned KIND_RESET = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -143,6 +144,14 @@ module tb_decim;
         end
         KIND_FLUSH: flush = 1'b1;
         KIND_SAT:   sat = flags[7:0];
+        KIND_RESET: begin
+          rst_n = 1'b0;
+          repeat (data) begin
+            @(negedge clk);
+            cycle++;
+          end
+          rst_n = 1'b1;
+        end
         default: begin
           $display("ERROR: lane_in.txt: unknown kind %0d", kind);
           errors++;

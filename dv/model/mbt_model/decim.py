@@ -102,7 +102,7 @@ class LaneInput:
     """One line of the lane stream: idle clocks, then a sample, flush or flag pulse."""
 
     gap: int
-    kind: int  # 0 sample, 1 flush, 2 sat pulse only
+    kind: int  # 0 sample, 1 flush, 2 sat pulse only, 3 reset held for data clocks
     lane: int = 0
     data: int = 0
     sat: int = 0
@@ -111,6 +111,7 @@ class LaneInput:
 KIND_SAMPLE = 0
 KIND_FLUSH = 1
 KIND_SAT = 2
+KIND_RESET = 3
 
 
 def run_stream(stream, hb_count, fir_decim, fir_coef):
@@ -127,7 +128,8 @@ def run_stream(stream, hb_count, fir_decim, fir_coef):
     for item in stream:
         clock += item.gap
         clocks.append(clock)
-        if item.kind == KIND_FLUSH:
+        # A reset in mid-traffic acts as a flush
+        if item.kind in (KIND_FLUSH, KIND_RESET):
             runs.append((run_chain(np.array(current).reshape(-1, LANES), hb_count, fir_decim,
                                    fir_coef), clock))
             current = []
