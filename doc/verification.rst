@@ -39,7 +39,8 @@ Benches
      - ``mbt_decim``
      - Bit-exact sets for H = 0, 1, 2, 6 and D = 1, 3, 8; tone gains of every
        stage and of the chain against ``scipy.signal.freqz``; saturation of
-       every stage; rounding ties; flush in mid-stream.
+       every stage; rounding ties; flush in mid-stream, and a flush and a
+       reset in mid-traffic with halfbands 2 to 6 running from their RAM.
    * - ``track``
      - ``mbt_track``, ``mbt_agc``
      - FLL pull-in, handover, second-order lock, continuous first write after
