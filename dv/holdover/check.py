@@ -12,6 +12,8 @@ from mbt_model import holdover as model  # noqa: E402
 F_ADC = 600e6
 HZ = 2.0**64 / F_ADC
 HZ_PER_S = 2.0**64 / F_ADC**2
+# NCO owners (track, holdover) in which the loss and recovery counts move
+COUNTING_OWNERS = (2, 3)
 
 
 def read_settings(out):
@@ -85,8 +87,10 @@ def replay(out, cfg, fail):
                 expected_results.append(result)
             ticks.append((carrier[0], carrier[1], freq, rate, locked))
             tick += 1
+        elif kind == "P":
+            hold.loop_rate_pulse(int(words[1]))
         elif kind == "R":
-            cn0, no_signal, sat, hold_level = (int(w) for w in words[1:5])
+            cn0, no_signal, sat, hold_level, owner = (int(w) for w in words[1:6])
             rtl_results.append((cn0, bool(no_signal), bool(sat)))
             if len(expected_results) < len(rtl_results):
                 fail.expect(False, "C/N0 result without an interval end")
@@ -95,7 +99,7 @@ def replay(out, cfg, fail):
             hold.hold = bool(hold_level)
             if not hold.hold:
                 hold.held = 0
-            bad = hold.cn0_result(want[0], want[1])
+            bad = hold.cn0_result(want[0], want[1], owner in COUNTING_OWNERS)
             update = hold.process(bad)
             update["tick"] = tick
             update["cn0"] = want[0]

@@ -5,8 +5,8 @@ module tb_holdover;
   localparam real TWO_PI = 6.283185307179586;
   localparam real TWO_POW_64 = 18446744073709551616.0;
   localparam real F_ADC = 600.0e6;
-  localparam int unsigned HOLD_LATENCY = 28;
-  localparam int unsigned LOAD_LEAD = 35;
+  localparam int unsigned HOLD_LATENCY = 29;
+  localparam int unsigned LOAD_LEAD = 36;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +21,9 @@ module tb_holdover;
   logic locked;
   logic seed;
   logic hold;
+  rate_t loop_rate;
+  logic loop_rate_valid;
+  nco_owner_e owner;
   nco_cmd_t nco_cmd;
   holdover_status_t status;
 
@@ -32,17 +35,24 @@ module tb_holdover;
       .cn0_o (cn0)
   );
 
+  // Full-range tracking limits and a third-order loop whose rate state is the carrier's
   mbt_holdover u_holdover (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (hold_cfg),
-      .cn0_i       (cn0),
-      .nco_status_i(nco_status),
-      .locked_i    (locked),
-      .seed_i      (seed),
-      .hold_i      (hold),
-      .nco_cmd_o   (nco_cmd),
-      .status_o    (status)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (hold_cfg),
+      .limit_lo_i       (64'h8000_0000_0000_0000),
+      .limit_hi_i       (64'h7fff_ffff_ffff_ffff),
+      .third_order_i    (1'b1),
+      .cn0_i            (cn0),
+      .nco_status_i     (nco_status),
+      .loop_rate_i      (loop_rate),
+      .loop_rate_valid_i(loop_rate_valid),
+      .owner_i          (owner),
+      .locked_i         (locked),
+      .seed_i           (seed),
+      .hold_i           (hold),
+      .nco_cmd_o        (nco_cmd),
+      .status_o         (status)
   );
 
   // Settings
@@ -162,7 +172,12 @@ module tb_holdover;
       if (cn0.valid) begin
         cn0_value = cn0.cn0;
         results++;
-        $fdisplay(events, "R %0d %0d %0d %0d", cn0_value, cn0.no_signal, cn0.sat, hold);
+        $fdisplay(events, "R %0d %0d %0d %0d %0d", cn0_value, cn0.no_signal, cn0.sat, hold,
+                  int'(owner));
+      end
+      if (loop_rate_valid) begin
+        rate_value = loop_rate;
+        $fdisplay(events, "P %0d", rate_value);
       end
       if (status.updated) begin
         freq_value = status.freq;
@@ -277,6 +292,9 @@ module tb_holdover;
     locked = 1'b0;
     seed = 1'b0;
     hold = 1'b0;
+    loop_rate = '0;
+    loop_rate_valid = 1'b0;
+    owner = OWNER_ACQ;
     mode = MODE_IDLE;
     tracking = 1'b0;
     timed_out = 1'b0;
@@ -348,6 +366,9 @@ module tb_holdover;
       end
       locked <= mode == MODE_TRACK && tracking && !hold && lock_countdown == 0 &&
           amplitude >= amp_lock;
+      owner <= hold ? OWNER_HOLDOVER : tracking ? OWNER_TRACK : OWNER_ACQ;
+      loop_rate_valid <= mode == MODE_TRACK && tracking && !hold;
+      if (mode == MODE_TRACK && tracking && !hold) loop_rate <= rate_t'(carrier_rate);
 
       // Loop sample
       re = amplitude * $cos(phase) + sigma * normal();
@@ -363,6 +384,7 @@ module tb_holdover;
       @(posedge clk);
       set.valid <= 1'b0;
       seed <= 1'b0;
+      loop_rate_valid <= 1'b0;
       label += decim;
       repeat (spacing - 1) @(posedge clk);
     end

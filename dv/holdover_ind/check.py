@@ -47,9 +47,18 @@ def rows(path):
 def read_logs(out):
     samples = []
     transitions = []
+    seeds = []
+    loop_rates = []
     for words in rows(out / "samples.txt"):
         if words[0] == "#":
-            transitions.append((int(words[2]), int(words[3]), int(words[4])))
+            if words[1] == "state":
+                transitions.append((int(words[2]), int(words[3]), int(words[4])))
+            elif words[1] == "seed":
+                seeds.append(int(words[2]))
+            elif words[1] == "rate":
+                loop_rates.append((int(words[2]), int(words[3])))
+            else:
+                raise Failure(f"unknown marker {words[1]} in samples.txt")
             continue
         samples.append({
             "cycle": int(words[1]), "re": int(words[2]), "im": int(words[3]),
@@ -60,7 +69,8 @@ def read_logs(out):
     ticks = [{"cycle": int(w[1]), "last": w[2] == "1", "interval_log2": int(w[3])}
              for w in rows(out / "ticks.txt")]
     results = [{"cycle": int(w[0]), "cn0": int(w[1]), "no_signal": w[2] == "1",
-                "sat": w[3] == "1", "hold": w[4] == "1"} for w in rows(out / "cn0.txt")]
+                "sat": w[3] == "1", "hold": w[4] == "1", "owner": int(w[5])}
+               for w in rows(out / "cn0.txt")]
     updates = []
     for w in rows(out / "updates.txt"):
         names = ["qualified", "fresh", "seeded", "low", "loss", "recovered", "timeout", "loaded"]
@@ -71,10 +81,43 @@ def read_logs(out):
         updates.append(update)
     loads = [{"cycle": int(w[0]), "tick": int(w[1]), "freq": model.signed(int(w[2], 16), 64),
               "rate": int(w[3])} for w in rows(out / "loads.txt")]
-    return samples, transitions, ticks, results, updates, loads
+    return samples, transitions, ticks, results, updates, loads, seeds, loop_rates
 
 
-def replay(settings, samples, ticks, results, report):
+# NCO owners in which the C/N0 counts move
+COUNTING_OWNERS = (2, 3)
+
+
+def count_timeline(settings, results, seeds):
+    """Loss and recovery counts in clock order: (cycle, below, above, held) after each event.
+
+    A result counts only while a loop or the holdover unit owns the NCO, and a
+    seed clears both counts, winning over a result in the same clock."""
+    counter = model.Holdover(settings)
+    events = [(cycle, 0, None) for cycle in seeds]
+    events += [(result["cycle"], 1, result) for result in results]
+    timeline = []
+    seed_cycles = set(seeds)
+    for cycle, kind, result in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == 0:
+            counter.clear_counts()
+        else:
+            counter.count(result, result["hold"], result["owner"] in COUNTING_OWNERS,
+                          cycle in seed_cycles)
+        timeline.append((cycle, counter.below, counter.above, counter.held))
+    return timeline
+
+
+def counts_before(timeline, cycle):
+    below = above = held = 0
+    for when, b, a, h in timeline:
+        if when >= cycle - 1:
+            break
+        below, above, held = b, a, h
+    return below, above, held
+
+
+def replay(settings, samples, ticks, results, seeds, loop_rates, report):
     """Runs the model over the logged ticks; returns its results, updates and snapshots."""
     estimator = model.Cn0Estimator()
     holdover = model.Holdover(settings)
@@ -83,7 +126,8 @@ def replay(settings, samples, ticks, results, report):
     expected_updates = []
     interval_ends = []
     snapshots = []
-    seed_next = False
+    pending_seeds = sorted(seeds)
+    pending_rates = sorted(loop_rates)
     for n, (sample, tick) in enumerate(zip(samples, ticks)):
         snapshots.append((holdover.f, holdover.r_out, holdover.t_ref, holdover.fresh))
         label = (n * decim) & model.TIME_MASK
@@ -92,21 +136,21 @@ def replay(settings, samples, ticks, results, report):
         report.expect(tick["last"] == out["last"], f"tick {n}: last {tick['last']}")
         report.expect(tick["interval_log2"] == out["interval_log2"],
                       f"tick {n}: interval_log2 {tick['interval_log2']}")
-        holdover.tick(label, sample["freq"], sample["rate"], sample["locked"])
-        if seed_next:
+        loop_rate = None
+        while pending_rates and pending_rates[0][0] <= tick["cycle"]:
+            loop_rate = pending_rates.pop(0)[1]
+        holdover.tick(label, sample["freq"], sample["rate"], sample["locked"], loop_rate)
+        if pending_seeds and pending_seeds[0] <= tick["cycle"]:
+            pending_seeds.pop(0)
             holdover.seed(sample["freq"], sample["rate"], label)
-        seed_next = sample["seed"]
         if out["last"]:
-            index = len(expected_results)
-            hold = results[index]["hold"] if index < len(results) else sample["hold"]
-            holdover.count(out, hold)
             expected_results.append(out)
             expected_updates.append(holdover.end_interval(out["interval_log2"], label, out))
             interval_ends.append(n)
     return expected_results, expected_updates, interval_ends, snapshots
 
 
-def compare(expected_results, expected_updates, results, updates, report):
+def compare(settings, expected_results, expected_updates, results, updates, timeline, report):
     report.expect(len(results) == len(expected_results),
                   f"{len(results)} C/N0 results, model {len(expected_results)}")
     for k, (got, want) in enumerate(zip(results, expected_results)):
@@ -120,9 +164,12 @@ def compare(expected_results, expected_updates, results, updates, report):
                   "cn0"]
         if want["seeded"]:
             fields += ["freq", "rate"]
+        below, above, held = counts_before(timeline, got["cycle"])
+        want.update(low=below >= 1, loss=below >= settings["loss_count"],
+                    recovered=above >= settings["recovery_count"])
         # The bench leaves HOLDOVER as soon as it sees the timeout, which clears the count
         # before the end of processing.
-        want = dict(want, timeout=want["timeout"] and got["hold"])
+        want = dict(want, timeout=held >= settings["timeout"] and got["hold"])
         for field in fields:
             report.expect(got[field] == want[field],
                           f"update {k}: {field} {got[field]}, model {want[field]}")
@@ -190,17 +237,21 @@ def limits_hit(settings, state, record):
     predicted = min(max(predicted, model.FREQ_MIN), model.FREQ_MAX)
     frequency = predicted
     if record["qualified"] and fresh:
-        frequency, v = record["z"], record["rbar"] * samples
+        frequency, v = record["z"], record["r1"] * samples
     elif record["qualified"]:
         error = record["z"] - predicted
         frequency = predicted + (error >> settings["alpha_shift"])
         v = v + (error >> settings["beta_shift"])
     if not model.FREQ_MIN <= frequency <= model.FREQ_MAX:
         hits.add("frequency")
+    frequency = min(max(frequency, model.FREQ_MIN), model.FREQ_MAX)
+    at_limit = not settings["limit_lo"] <= frequency <= settings["limit_hi"]
+    if at_limit:
+        hits.add("tracking limit")
     if not model.FREQ_MIN <= v <= model.FREQ_MAX:
         hits.add("v")
     v = min(max(v, model.FREQ_MIN), model.FREQ_MAX)
-    if not record["fresh"]:
+    if not record["fresh"] and not at_limit:
         rate = unlimited_rate(v, samples)
         if rate > model.RATE_MAX:
             hits.add("rate high")
@@ -243,6 +294,115 @@ def check_saturation(settings, samples, expected, updates, out, report):
     report.expect(cleared >= 2, f"sat fell back only {cleared} times")
 
 
+def check_limits(test, settings, truth, samples, ends, updates, loads, report):
+    """The held frequency stops at the tracking limit and the rate reads zero from there."""
+    side = truth["side"]
+    limit = settings["limit_hi"] if side == "hi" else settings["limit_lo"]
+    held = [k for k, u in enumerate(updates) if u["hold"]]
+    first = next((k for k, u in enumerate(updates) if u["freq"] == limit), None)
+    print(f"{test}: {len(held)} updates in HOLDOVER from update {held[0] if held else None}, "
+          f"first at the {side} limit: update {first}, {len(loads)} loads")
+    report.expect(first is not None, f"the held frequency never reached the {side} limit")
+    if first is not None:
+        report.expect(updates[first]["sat"], f"update {first}: no sat at the limit")
+        report.expect(not updates[first]["qualified"], f"update {first} qualified")
+        later = next((k for k in range(first, len(updates)) if updates[k]["qualified"]),
+                     len(updates))
+        stuck = updates[first:later]
+        print(f"{test}: {len(stuck)} updates at the limit with zero rate expected")
+        report.expect(all(u["freq"] == limit and u["rate"] == 0 for u in stuck),
+                      "the estimate left the limit, or the rate was not zero, before a qualifying interval")
+        report.expect(any(k >= first for k in held), "no HOLDOVER update at the limit")
+    for load in loads:
+        print(f"{test}: load {model.freq_to_hz(load['freq']):.1f} Hz rate "
+              f"{model.rate_to_hz(load['rate']):.1f} Hz/s (limit {model.freq_to_hz(limit):.1f} Hz)")
+    if side == "hi" and loads:
+        before = [u for u in updates if u["cycle"] < loads[0]["cycle"]]
+        report.expect(bool(before) and before[-1]["freq"] < limit and before[-1]["rate"] > 0,
+                      "the estimate had reached the limit before the load")
+        report.expect(loads[0]["freq"] == limit and loads[0]["rate"] == 0,
+                      "the first load, which lies beyond the limit, is not at the limit with zero rate")
+    elif side == "lo":
+        report.expect(len(loads) >= 1 and loads[0]["freq"] != limit and loads[0]["rate"] != 0,
+                      "the first load should lie inside the limit and ramp")
+    else:
+        report.fail("no load")
+
+
+def check_reseed(test, settings, truth, transitions, results, seeds, ends, updates, timeline,
+                 report):
+    """Counts hold outside FLL, PLL and HOLDOVER and clear on the seed."""
+    reseed = truth["reseed"]
+    reacquire = [t for t in transitions if t[2] == 4]
+    report.expect(len(reacquire) == 1 and reacquire[0][0] < reseed,
+                  f"{len(reacquire)} entries to REACQUIRE before the new seed")
+    if not reacquire:
+        return
+    searching = [r for r in results if r["owner"] not in COUNTING_OWNERS]
+    print(f"{test}: {len(searching)} C/N0 results while the acquisition unit owned the NCO")
+    report.expect(len(searching) >= 3, "too few results during the search")
+    below_at_search = counts_before(timeline, searching[0]["cycle"])[0] if searching else 0
+    print(f"{test}: below count {below_at_search} when the search began")
+    report.expect(below_at_search >= settings["loss_count"], "no loss left from the fade")
+    # updates during the search keep the loss of the fade
+    for k, update in enumerate(updates):
+        if searching and searching[0]["cycle"] < update["cycle"] < seeds[-1]:
+            report.expect(update["loss"], f"update {k}: loss dropped during the search")
+    if test == "seed_on_result":
+        report.expect(any(r["cycle"] == seeds[-1] for r in results),
+                      "the seed did not land in the clock of a C/N0 result")
+    after = [t for t in transitions if t[0] > reseed and t[2] == 3]
+    first_after = next((u for u in updates if u["cycle"] > seeds[-1]), None)
+    print(f"{test}: {len(after)} HOLDOVER entries after the new seed; first update after it: "
+          f"low {first_after['low'] if first_after else None}")
+    report.expect(not after, "HOLDOVER entered after the new seed on a strong carrier")
+    report.expect(first_after is not None and not first_after["loss"],
+                  "loss still set after the new seed")
+
+
+def check_held_rate(settings, truth, samples, ends, expected, updates, report):
+    """First qualifying interval after the lock dwell, and the held-rate bound after it."""
+    f_loop = truth["f_loop"]
+    interval_log2 = settings["interval_log2"]
+    interval_s = (1 << interval_log2) / f_loop
+    alpha = 2.0 ** -settings["alpha_shift"]
+    beta = 2.0 ** -settings["beta_shift"]
+    sz = truth["freq_noise_hz"] / math.sqrt(1 << interval_log2)
+    locked_from = next((n for n, s in enumerate(samples) if s["locked"]), None)
+    first = next((k for k, u in enumerate(expected) if u["qualified"]), None)
+    if first is None or locked_from is None or first >= len(updates):
+        report.fail(f"no qualifying interval (lock from sample {locked_from})")
+        return
+    begins = ends[first] + 1 - (1 << interval_log2)
+    print(f"lock reported from sample {locked_from}, first qualifying interval from sample {begins}")
+    report.expect(begins >= locked_from, "an interval qualified before the lock dwell ended")
+    rho_word = truth["rate"][ends[first]]
+    rho = model.rate_to_hz(rho_word)
+    r1 = model.rate_to_hz(expected[first]["r1"])
+    if settings["third_order"]:
+        source = "loop rate state"
+    else:
+        seeded = samples[next(n for n, s in enumerate(samples) if s["seed"]) + 1]["rate"]
+        source = "seeded rate"
+        report.expect(expected[first]["r1"] == updates[first - 1]["rate"] if first else False,
+                      "r1 is not the rate held before the first qualifying interval")
+        report.expect(abs(model.rate_to_hz(seeded) - r1) < 1.0, "r1 is not the seeded rate")
+    got_first = model.rate_to_hz(updates[first]["rate"])
+    print(f"first qualifying interval {first}: r1 {r1:.2f} Hz/s from the {source}, r_out "
+          f"{got_first:.2f} Hz/s, carrier {rho:.2f} Hz/s")
+    report.expect(abs(got_first - r1) <= 2 * model.rate_to_hz(1), "r_out is not r1 after loading")
+    bound = model.held_rate_bound(r1 - rho, sz, alpha, beta, interval_s)
+    worst = 0.0
+    for k in range(first, min(len(updates), len(ends))):
+        error = model.rate_to_hz(updates[k]["rate"]) - model.rate_to_hz(truth["rate"][ends[k]])
+        worst = max(worst, abs(error))
+        report.expect(abs(error) <= bound, f"update {k}: held rate {error:+.3f} Hz/s off, "
+                      f"bound {bound:.3f}")
+    last = model.rate_to_hz(updates[-1]["rate"]) - model.rate_to_hz(truth["rate"][ends[len(updates) - 1]])
+    print(f"held rate from the first qualifying interval on: worst {worst:.3f} Hz/s, last "
+          f"{last:+.3f} Hz/s, bound |r1 - rho| + noise = {bound:.3f} Hz/s")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -254,7 +414,7 @@ def main():
     try:
         truth = json.loads((out / "truth.json").read_text())
         settings = truth["settings"]
-        samples, transitions, ticks, results, updates, loads = read_logs(out)
+        samples, transitions, ticks, results, updates, loads, seeds, loop_rates = read_logs(out)
     except (Failure, OSError, ValueError, IndexError, KeyError) as error:
         print(f"ERROR: {error}")
         return 1
@@ -265,8 +425,10 @@ def main():
         report.expect(tick["cycle"] == sample["cycle"] + 1, f"tick {n} not one clock after its set")
 
     expected_results, expected_updates, ends, snapshots = replay(settings, samples, ticks,
-                                                                 results, report)
-    compare(expected_results, expected_updates, results, updates, report)
+                                                                 results, seeds, loop_rates,
+                                                                 report)
+    timeline = count_timeline(settings, results, seeds)
+    compare(settings, expected_results, expected_updates, results, updates, timeline, report)
     load_info = list(check_loads(settings, samples, ticks, updates, ends, loads, snapshots,
                                  report))
     print(f"{len(results)} C/N0 results, {len(updates)} updates, {len(loads)} loads compared")
@@ -377,6 +539,13 @@ def main():
             report.expect(all(u["fresh"] for j, u in after if j < k), "not fresh before loading")
     elif args.test == "rate_saturation":
         check_saturation(settings, samples, expected_updates, updates, out, report)
+    elif args.test in ("limit_high", "limit_low"):
+        check_limits(args.test, settings, truth, samples, ends, updates, loads, report)
+    elif args.test in ("reacquire_seed", "seed_on_result"):
+        check_reseed(args.test, settings, truth, transitions, results, seeds, ends, updates,
+                     timeline, report)
+    elif args.test in ("rate_third", "rate_second"):
+        check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:
         print(f"ERROR: no checks for {args.test}")
         return 1

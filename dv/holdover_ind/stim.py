@@ -33,6 +33,13 @@ def base_settings(seed):
         "gap_max": 24,
         "fll_samples": 200,
         "phase_offset_mrad": 0,
+        "limit_lo": -(1 << 63),
+        "limit_hi": (1 << 63) - 1,
+        "third_order": 1,
+        "lock_dwell": 0,
+        "loop_rate_every": 4,
+        "stale_loop_rate": 0,
+        "seed_rate_error": 0,
     }
 
 
@@ -49,6 +56,7 @@ class Scenario:
         self.rate_hz = np.zeros(self.count)
         self.freq_noise_hz = 2.0
         self.rate_noise_hz = 10.0
+        self.loop_rate_noise_hz = 0.5
         self.pll_min_db = 35.0
         self.events = np.zeros(self.count, dtype=int)
         self.start_hz = CARRIER_START_HZ
@@ -76,13 +84,15 @@ class Scenario:
                          * model.FREQ_SCALE).astype(np.int64)
         rnoise = np.rint(self.rng.standard_normal(self.count) * self.rate_noise_hz
                          * model.RATE_SCALE).astype(np.int64)
+        lnoise = np.rint(self.rng.standard_normal(self.count) * self.loop_rate_noise_hz
+                         * model.RATE_SCALE).astype(np.int64)
         effective_db = self.cn0_db + self.fade_db
         lines = []
         for n in range(self.count):
-            lines.append("%.6f %d %d %016x %d %d %d %d" % (
+            lines.append("%.6f %d %d %016x %d %d %d %d %d" % (
                 amplitude[n], noise[n, 0], noise[n, 1], freqs[n] & ((1 << 64) - 1),
                 rates[n] + rnoise[n], fnoise[n], int(effective_db[n] >= self.pll_min_db),
-                self.events[n]))
+                self.events[n], rates[n] + lnoise[n]))
         truth = {
             "f_loop": self.f_loop,
             "freq": [int(f) for f in freqs],
@@ -215,6 +225,70 @@ def rate_saturation(seed, rng):
     return settings, scenario, {"jumps": sorted(scenario.jumps)}
 
 
+def limit_hold(seed, rng, rate_hz, side):
+    # The held ramp runs into a tracking limit during the fade. The high limit lies
+    # 257 Hz above the estimate that the load extrapolates from (the middle of
+    # interval 70, where the loss is declared), so the load is the first value
+    # beyond it. At the low limit a prediction reaches it after the load.
+    settings, scenario = tracked(seed, rng, 22.0, rate_hz)
+    start, end = scenario.index(14.0), scenario.index(19.0)
+    scenario.fade_db[start:end] = -40.0
+    at_fade = CARRIER_START_HZ + rate_hz * 14.0
+    if side == "hi":
+        settings["limit_hi"] = model.hz_to_freq(at_fade + 2448.5)
+    else:
+        settings["limit_lo"] = model.hz_to_freq(at_fade - 4000.0)
+    return settings, scenario, {"fade": [start, end], "side": side}
+
+
+def limit_high(seed, rng):
+    return limit_hold(seed, rng, 5000.0, "hi")
+
+
+def limit_low(seed, rng):
+    return limit_hold(seed, rng, -5000.0, "lo")
+
+
+def reacquire_counts(seed, rng, same_clock):
+    # A fade long enough for the timeout, a narrow search at low C/N0, then a new
+    # seed on a strong carrier. The loss count left from the search must not reach FLL.
+    settings, scenario = tracked(seed, rng, 26.0, 1000.0)
+    settings["timeout"] = 6
+    interval = 1 << settings["interval_log2"]
+    start, end = scenario.index(10.0), scenario.index(20.0)
+    scenario.fade_db[start:end] = -40.0
+    reseed = 98 * interval - 1 if same_clock else scenario.index(20.5)
+    scenario.events[reseed] = 2 if same_clock else 1
+    return settings, scenario, {"fade": [start, end], "reseed": reseed}
+
+
+def reacquire_seed(seed, rng):
+    return reacquire_counts(seed, rng, False)
+
+
+def seed_on_result(seed, rng):
+    return reacquire_counts(seed, rng, True)
+
+
+def rate_after_lock(seed, rng, third_order):
+    # The FLL hands over a rate 300 Hz/s off. The first qualifying interval takes
+    # the loop's rate state (third order) or keeps the seeded rate (second order).
+    settings, scenario = tracked(seed, rng, 16.0, 3000.0)
+    settings["third_order"] = third_order
+    settings["lock_dwell"] = 1000
+    settings["seed_rate_error"] = model.hz_to_rate(300.0)
+    settings["stale_loop_rate"] = model.hz_to_rate(-1234.0)
+    return settings, scenario, {}
+
+
+def rate_third(seed, rng):
+    return rate_after_lock(seed, rng, 1)
+
+
+def rate_second(seed, rng):
+    return rate_after_lock(seed, rng, 0)
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -225,6 +299,12 @@ TESTS = {
     "scintillation": scintillation,
     "verify_seed": verify_seed,
     "rate_saturation": rate_saturation,
+    "limit_high": limit_high,
+    "limit_low": limit_low,
+    "reacquire_seed": reacquire_seed,
+    "seed_on_result": seed_on_result,
+    "rate_third": rate_third,
+    "rate_second": rate_second,
 }
 
 

@@ -5,9 +5,9 @@ module tb_holdover_ind;
   localparam real TWO_PI = 6.283185307179586;
   localparam real TWO_POW_64 = 18446744073709551616.0;
   localparam real DATA_MAX = 8388607.0;
-  localparam int unsigned HOLD_LATENCY = 28;
+  localparam int unsigned HOLD_LATENCY = 29;
   localparam int unsigned CN0_LATENCY = 33;
-  localparam longint LOAD_LEAD = 35;
+  localparam longint LOAD_LEAD = 36;
 
   typedef enum int {
     SEQ_MODEL_ACQ,
@@ -28,6 +28,12 @@ module tb_holdover_ind;
   logic locked;
   logic seed;
   logic hold;
+  freq_t limit_lo;
+  freq_t limit_hi;
+  logic third_order;
+  rate_t loop_rate;
+  logic loop_rate_valid;
+  nco_owner_e owner;
   nco_cmd_t nco_cmd;
   holdover_status_t status;
 
@@ -40,16 +46,22 @@ module tb_holdover_ind;
   );
 
   mbt_holdover u_holdover (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (hold_cfg),
-      .cn0_i       (cn0),
-      .nco_status_i(nco_status),
-      .locked_i    (locked),
-      .seed_i      (seed),
-      .hold_i      (hold),
-      .nco_cmd_o   (nco_cmd),
-      .status_o    (status)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (hold_cfg),
+      .limit_lo_i       (limit_lo),
+      .limit_hi_i       (limit_hi),
+      .third_order_i    (third_order),
+      .cn0_i            (cn0),
+      .nco_status_i     (nco_status),
+      .loop_rate_i      (loop_rate),
+      .loop_rate_valid_i(loop_rate_valid),
+      .owner_i          (owner),
+      .locked_i         (locked),
+      .seed_i           (seed),
+      .hold_i           (hold),
+      .nco_cmd_o        (nco_cmd),
+      .status_o         (status)
   );
 
   always #1 clk = ~clk;
@@ -65,6 +77,7 @@ module tb_holdover_ind;
   longint freq_noise[$];
   bit pll_ok[$];
   int event_code[$];
+  longint loop_rate_value[$];
 
   longint unsigned cycle = 0;
   int unsigned errors = 0;
@@ -106,11 +119,12 @@ module tb_holdover_ind;
     longint fnoise;
     int ok;
     int code;
+    longint filtered;
     file = $fopen(path("stim.txt"), "r");
     if (file == 0) $fatal(1, "missing stim.txt");
     while ($fscanf(
-        file, "%f %d %d %h %d %d %d %d\n", amp, nre, nim, freq, rate, fnoise, ok, code
-    ) == 8) begin
+        file, "%f %d %d %h %d %d %d %d %d\n", amp, nre, nim, freq, rate, fnoise, ok, code, filtered
+    ) == 9) begin
       amplitude.push_back(amp);
       noise_re.push_back(nre);
       noise_im.push_back(nim);
@@ -119,6 +133,7 @@ module tb_holdover_ind;
       freq_noise.push_back(fnoise);
       pll_ok.push_back(ok != 0);
       event_code.push_back(code);
+      loop_rate_value.push_back(filtered);
     end
     $fclose(file);
   endtask
@@ -174,8 +189,11 @@ module tb_holdover_ind;
           fail($sformatf("C/N0 result %0d clocks after the last tick", cycle - last_tick_cycle));
         cn0_pending = 1'b0;
         cn0_value   = cn0.cn0;
-        $fdisplay(cn0_log, "%0d %0d %0d %0d %0d", cycle, cn0_value, cn0.no_signal, cn0.sat, hold);
+        $fdisplay(cn0_log, "%0d %0d %0d %0d %0d %0d", cycle, cn0_value, cn0.no_signal, cn0.sat,
+                  hold, int'(owner));
       end
+      if (seed) $fdisplay(sample_log, "# seed %0d", cycle);
+      if (loop_rate_valid) $fdisplay(sample_log, "# rate %0d %0d", cycle, longint'(loop_rate));
       if (status.sat) sat_pulses++;
       if (status.updated) begin
         cn0_value  = status.cn0;
@@ -194,6 +212,8 @@ module tb_holdover_ind;
         checks++;
         loads_in_visit++;
         if (!hold) fail("NCO write while hold_i is low");
+        if (nco_cmd.freq < limit_lo || nco_cmd.freq > limit_hi)
+          fail("NCO load outside the tracking limits");
         if (loads_in_visit > 1) fail("second NCO write in one HOLDOVER visit");
         if (nco_cmd.mode != NCO_LOAD || !nco_cmd.freq_en || !nco_cmd.rate_en)
           fail("NCO write is not a load of frequency and rate");
@@ -234,6 +254,11 @@ module tb_holdover_ind;
   int unsigned hold_entries;
   int unsigned recoveries;
   int unsigned timeouts;
+  int unsigned lock_dwell;
+  int unsigned lock_run;
+  int unsigned loop_rate_every;
+  longint seed_rate_error;
+  bit seed_on_result;
 
   task automatic enter(model_state_e next, longint n);
     $fdisplay(sample_log, "# state %0d %0d %0d", n, int'(state), int'(next));
@@ -276,6 +301,17 @@ module tb_holdover_ind;
     hold_cfg.alpha_shift = 4'(setting("alpha_shift"));
     hold_cfg.beta_shift = 4'(setting("beta_shift"));
     hold_cfg.loop_decim = 20'(setting("loop_decim"));
+    limit_lo = freq_t'(setting("limit_lo"));
+    limit_hi = freq_t'(setting("limit_hi"));
+    third_order = setting("third_order") != 0;
+    lock_dwell = int'(setting("lock_dwell"));
+    loop_rate_every = int'(setting("loop_rate_every"));
+    seed_rate_error = setting("seed_rate_error");
+    loop_rate = rate_t'(setting("stale_loop_rate"));
+    loop_rate_valid = 1'b0;
+    owner = OWNER_ACQ;
+    lock_run = 0;
+    seed_on_result = 1'b0;
     decim = longint'(setting("loop_decim"));
     gap_min = int'(setting("gap_min"));
     gap_max = int'(setting("gap_max"));
@@ -317,8 +353,9 @@ module tb_holdover_ind;
     for (longint n = 0; n < samples; n++) begin
       // sequencer
       seed_next = 1'b0;
-      if (event_code[n] == 1) begin
-        seed_next = 1'b1;
+      if (event_code[n] == 1 || event_code[n] == 2) begin
+        seed_next = event_code[n] == 1;
+        seed_on_result = event_code[n] == 2;
         enter(SEQ_MODEL_FLL, n);
       end else begin
         case (state)
@@ -347,7 +384,7 @@ module tb_holdover_ind;
       // NCO
       if (state == SEQ_MODEL_FLL || state == SEQ_MODEL_PLL) begin
         nco_freq = carrier_freq[n] + freq_noise[n];
-        nco_rate = lock_rate[n];
+        nco_rate = lock_rate[n] + (state == SEQ_MODEL_FLL ? seed_rate_error : 0);
         phase = phase_offset;
         freeze_nco(n);
       end else begin
@@ -360,6 +397,9 @@ module tb_holdover_ind;
         end
         nco_freq = open_base_freq + open_base_rate * (n * longint'(decim) - open_base_label);
         nco_rate = open_base_rate;
+        // the NCO clamps its frequency to the tracking limits
+        if (nco_freq > limit_hi) nco_freq = limit_hi;
+        if (nco_freq < limit_lo) nco_freq = limit_lo;
       end
       if (state != SEQ_MODEL_HOLD) begin
         load_seen  = 1'b0;
@@ -379,10 +419,21 @@ module tb_holdover_ind;
       set_in.ch[0].im <= im;
       nco_status.freq <= nco_freq;
       nco_status.rate <= rate_t'(nco_rate);
-      locked <= (state == SEQ_MODEL_PLL) && pll_ok[n];
+      // the sequencer reports lock only after pll_locked has held for the dwell
+      lock_run = (state == SEQ_MODEL_PLL && pll_ok[n]) ? lock_run + 1 : 0;
+      locked <= lock_run > lock_dwell;
       hold <= (state == SEQ_MODEL_HOLD);
+      case (state)
+        SEQ_MODEL_FLL, SEQ_MODEL_PLL: owner <= OWNER_TRACK;
+        SEQ_MODEL_HOLD: owner <= OWNER_HOLDOVER;
+        default: owner <= OWNER_ACQ;
+      endcase
+      // the third-order loop's rate state, with every few PLL samples
+      loop_rate_valid <= third_order && state == SEQ_MODEL_PLL && n % loop_rate_every == 0;
+      if (third_order && state == SEQ_MODEL_PLL && n % loop_rate_every == 0)
+        loop_rate <= rate_t'(loop_rate_value[n]);
       $fdisplay(sample_log, "%0d %0d %0d %0d %h %0d %0d %0d %0d %0d", n, cycle, re, im, nco_freq,
-                nco_rate, (state == SEQ_MODEL_PLL) && pll_ok[n], state == SEQ_MODEL_HOLD,
+                nco_rate, lock_run > lock_dwell, state == SEQ_MODEL_HOLD,
                 seed_next, int'(state));
       state_samples++;
 
@@ -390,11 +441,21 @@ module tb_holdover_ind;
       gap = $urandom_range(gap_max, gap_min);
       @(negedge clk);
       set_in.valid <= 1'b0;
+      loop_rate_valid <= 1'b0;
       @(negedge clk);
       if (seed_next) seed <= 1'b1;
       @(negedge clk);
       seed <= 1'b0;
       repeat (gap - 3) @(negedge clk);
+
+      // a seed timed onto the clock of the next C/N0 result
+      if (seed_on_result) begin
+        while (!cn0.valid) @(negedge clk);
+        seed <= 1'b1;
+        @(negedge clk);
+        seed <= 1'b0;
+        seed_on_result = 1'b0;
+      end
     end
 
     // let the last interval finish

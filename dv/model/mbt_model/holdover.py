@@ -5,8 +5,10 @@ import math
 TIME_MASK = (1 << 48) - 1
 TEN_LOG10_TWO = 197283
 PRE_SHIFT = 5
-LOAD_LEAD = 35
-HOLD_LATENCY = 28
+LOAD_LEAD = 36
+HOLD_LATENCY = 29
+FREQ_LOW = -(1 << 63)
+FREQ_HIGH = (1 << 63) - 1
 
 
 def round_away(x):
@@ -118,7 +120,7 @@ class Holdover:
         self.first_tick = True
         self.lock_all = False
         self.freq_sum = 0
-        self.rate_sum = 0
+        self.loop_rate = 0
         self.freq = 0
         self.step = 0
         self.rate = 0
@@ -146,7 +148,13 @@ class Holdover:
         }
 
     def seed_pulse(self):
+        """The seed clears the loss and recovery counts at once and seeds on the next tick."""
         self.seed_armed = True
+        self.below = 0
+        self.above = 0
+
+    def loop_rate_pulse(self, value):
+        self.loop_rate = value
 
     def set_hold(self, level):
         self.hold = level
@@ -164,14 +172,12 @@ class Holdover:
                 self.apply_seed()
         if self.first_tick:
             self.freq_sum = 0
-            self.rate_sum = 0
         self.freq_sum += freq
-        self.rate_sum += rate
         self.lock_all = (self.first_tick or self.lock_all) and locked and not seed_here
         self.first_tick = last
         if last:
             assert self.pending is None, "interval ended before the previous one was processed"
-            self.pending = (self.freq_sum, self.rate_sum, self.lock_all, label, interval_log2,
+            self.pending = (self.freq_sum, self.loop_rate, self.lock_all, label, interval_log2,
                             self.cfg["loop_decim"])
         self.tau = (self.tau + self.cfg["loop_decim"]) & TIME_MASK
         return label
@@ -182,18 +188,24 @@ class Holdover:
         self.fresh = True
         self.seeded = True
 
+    def limits(self):
+        return self.cfg.get("limit_lo", FREQ_LOW), self.cfg.get("limit_hi", FREQ_HIGH)
+
     def load(self, label):
         dt = signed((label + LOAD_LEAD - self.ref) & TIME_MASK, 33)
         value, hit = limit(self.freq + self.rate * dt, 64)
-        return value, self.rate, hit
+        low, high = self.limits()
+        held = min(max(value, low), high)
+        return held, (self.rate if held == value else 0), hit
 
-    def cn0_result(self, cn0, no_signal):
+    def cn0_result(self, cn0, no_signal, owned=True):
         c = self.cfg
         self.last_cn0 = cn0
         below = no_signal or cn0 < c["loss_thresh"]
         above = (not no_signal) and cn0 >= c["recovery_thresh"]
-        self.below = min(self.below + 1, 255) if below else 0
-        self.above = min(self.above + 1, 255) if above else 0
+        if owned:
+            self.below = min(self.below + 1, 255) if below else 0
+            self.above = min(self.above + 1, 255) if above else 0
         if self.hold:
             self.held = min(self.held + 1, 65535)
         return no_signal or cn0 < c["qualify_thresh"]
@@ -207,13 +219,13 @@ class Holdover:
 
     def interval_end(self, cn0_bad):
         c = self.cfg
-        freq_sum, rate_sum, lock_all, label_last, interval_log2, decim = self.pending
+        freq_sum, loop_rate, lock_all, label_last, interval_log2, decim = self.pending
         self.pending = None
         qualify = lock_all and not cn0_bad and self.seeded
         span = decim << interval_log2
         assert span < (1 << 32), "interval longer than 2^32 samples"
         mean_freq = signed(freq_sum >> interval_log2, 64)
-        mean_rate = signed(rate_sum >> interval_log2, 32)
+        start_rate = loop_rate if self.cfg.get("third_order", 1) else self.rate
         mid = (label_last - ((span - decim) >> 1)) & TIME_MASK
         sat = False
         if self.fresh:
@@ -223,20 +235,26 @@ class Holdover:
             predict, hit = limit(self.freq + self.step, 64)
         sat |= hit
         if qualify and self.fresh:
-            self.step, hit = limit(mean_rate * span, 64)
+            self.step, hit = limit(start_rate * span, 64)
             sat |= hit
-            self.freq = mean_freq
+            estimate = mean_freq
             self.fresh = False
         elif qualify:
             error = mean_freq - predict
-            self.freq, hit = limit(predict + (error >> c["alpha_shift"]), 64)
+            estimate, hit = limit(predict + (error >> c["alpha_shift"]), 64)
             sat |= hit
             self.step, hit = limit(self.step + (error >> c["beta_shift"]), 64)
             sat |= hit
         else:
-            self.freq = predict
+            estimate = predict
+        low, high = self.limits()
+        self.freq = min(max(estimate, low), high)
         self.ref = mid
-        if not self.fresh:
+        if self.freq != estimate:
+            self.step = 0
+            self.rate = 0
+            sat = True
+        elif not self.fresh:
             self.rate, hit = convert_rate(self.step, span)
             sat |= hit
         self.sat = sat

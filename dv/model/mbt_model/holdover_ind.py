@@ -14,8 +14,8 @@ CN0_MIN = -(1 << 15)
 CN0_MAX = (1 << 15) - 1
 DB_PER_LOG2 = 197283
 CN0_LATENCY = 33
-HOLD_LATENCY = 28
-LOAD_LEAD = 35
+HOLD_LATENCY = 29
+LOAD_LEAD = 36
 PROCESS_CLOCKS = 400
 
 LOG_TABLE = [int(math.floor(65536.0 * math.log2(1.0 + j / 64.0) + 0.5)) for j in range(65)]
@@ -162,12 +162,12 @@ class Holdover:
         self.fresh = False
         self.seeded = False
         self.freq_sum = 0
-        self.rate_sum = 0
         self.lock_flag = True
         self.in_interval = 0
         self.below = 0
         self.above = 0
         self.held = 0
+        self.loop_rate = 0
 
     def status(self):
         cfg = self.cfg
@@ -186,22 +186,32 @@ class Holdover:
         self.seeded = True
         self.lock_flag = False
 
-    def tick(self, label, freq, rate, locked):
+    def tick(self, label, freq, rate, locked, loop_rate=None):
+        """One tick. loop_rate is the value of the last loop_rate_valid pulse up to this tick."""
         if self.in_interval == 0:
             self.freq_sum = 0
-            self.rate_sum = 0
             self.lock_flag = True
         self.freq_sum += freq
-        self.rate_sum += rate
         self.lock_flag = self.lock_flag and locked
+        if loop_rate is not None:
+            self.loop_rate = loop_rate
         self.in_interval += 1
 
-    def count(self, result, hold):
+    def clear_counts(self):
+        self.below = 0
+        self.above = 0
+
+    def count(self, result, hold, owned=True, seed_same_clock=False):
+        """Counts of one C/N0 result. Only results while a loop or the holdover unit owns the
+        NCO count, and a seed in the same clock clears them instead."""
         cfg = self.cfg
-        bad = result["no_signal"] or result["cn0"] < signed(cfg["loss_thresh"], 16)
-        good = (not result["no_signal"]) and result["cn0"] >= signed(cfg["recovery_thresh"], 16)
-        self.below = min(self.below + 1, 255) if bad else 0
-        self.above = min(self.above + 1, 255) if good else 0
+        if seed_same_clock:
+            self.clear_counts()
+        elif owned:
+            bad = result["no_signal"] or result["cn0"] < signed(cfg["loss_thresh"], 16)
+            good = (not result["no_signal"]) and result["cn0"] >= signed(cfg["recovery_thresh"], 16)
+            self.below = min(self.below + 1, 255) if bad else 0
+            self.above = min(self.above + 1, 255) if good else 0
         self.held = min(self.held + 1, 0xFFFF) if hold else 0
 
     def end_interval(self, interval_log2, tau_last, result):
@@ -210,7 +220,7 @@ class Holdover:
         decim = cfg["loop_decim"]
         samples = decim << interval_log2
         z = self.freq_sum >> interval_log2
-        rbar = self.rate_sum >> interval_log2
+        r1 = self.loop_rate if cfg["third_order"] else self.r_out
         t_mid = (tau_last - ((samples - decim) >> 1)) & TIME_MASK
         self.in_interval = 0
         sat = False
@@ -223,33 +233,63 @@ class Holdover:
         else:
             predicted, hit = limit(self.f + self.v, FREQ_MIN, FREQ_MAX)
         sat |= hit
-        if qualifies and self.fresh:
-            self.f = z
-            self.v, hit = limit(rbar * samples, FREQ_MIN, FREQ_MAX)
+        first = qualifies and self.fresh
+        if first:
+            new_f = z
+            self.v, hit = limit(r1 * samples, FREQ_MIN, FREQ_MAX)
             sat |= hit
             self.fresh = False
         elif qualifies:
             error = z - predicted
-            self.f, hit = limit(predicted + (error >> cfg["alpha_shift"]), FREQ_MIN, FREQ_MAX)
+            new_f, hit = limit(predicted + (error >> cfg["alpha_shift"]), FREQ_MIN, FREQ_MAX)
             sat |= hit
             self.v, hit = limit(self.v + (error >> cfg["beta_shift"]), FREQ_MIN, FREQ_MAX)
             sat |= hit
         else:
-            self.f = predicted
+            new_f = predicted
+        low, high = signed(cfg["limit_lo"], 64), signed(cfg["limit_hi"], 64)
+        self.f, at_limit = limit(new_f, low, high)
         self.t_ref = t_mid
-        if not self.fresh:
+        if at_limit:
+            self.v = 0
+            self.r_out = 0
+            sat = True
+        elif not self.fresh:
             self.r_out, hit = convert_rate(self.v, samples)
             sat |= hit
         record = {"qualified": qualifies, "freq": self.f, "rate": self.r_out, "v": self.v,
                   "t_ref": self.t_ref, "fresh": self.fresh, "seeded": self.seeded, "sat": sat,
-                  "cn0": result["cn0"], "z": z, "rbar": rbar}
+                  "cn0": result["cn0"], "z": z, "r1": r1, "first": first,
+                  "at_limit": at_limit}
         record.update(self.status())
         return record
 
     def load(self, label):
+        """Frequency and rate of the NCO load taken on the tick with this label."""
         span = signed((label + LOAD_LEAD - self.t_ref) & TIME_MASK, 48)
         freq, _ = limit(self.f + self.r_out * span, FREQ_MIN, FREQ_MAX)
-        return freq, self.r_out
+        low, high = signed(self.cfg["limit_lo"], 64), signed(self.cfg["limit_hi"], 64)
+        freq, at_limit = limit(freq, low, high)
+        return freq, 0 if at_limit else self.r_out
+
+
+def rate_gain(alpha, beta, steps=2000):
+    """G, the largest |A^n[1,0]| of the alpha-beta error recursion."""
+    a = [[1.0 - alpha, 1.0 - alpha], [-beta, 1.0 - beta]]
+    power = [[1.0, 0.0], [0.0, 1.0]]
+    best = 0.0
+    for _ in range(steps):
+        best = max(best, abs(power[1][0]))
+        power = [[sum(power[i][k] * a[k][j] for k in range(2)) for j in range(2)] for i in range(2)]
+    return best
+
+
+def held_rate_bound(start_error_hz_s, sz_hz, alpha, beta, interval_s):
+    """Bound on |r_out - rho| after the first qualifying interval, in Hz/s."""
+    denominator = alpha * (4.0 - 2.0 * alpha - beta)
+    sr = sz_hz * math.sqrt(2.0 * beta**2 / interval_s**2 / denominator)
+    gain = rate_gain(alpha, beta)
+    return abs(start_error_hz_s) + 4.0 * (gain * sz_hz / interval_s + sr) + rate_to_hz(1)
 
 
 def held_error_bound(sz_hz, alpha, beta, interval_s, span_s):
