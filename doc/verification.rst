@@ -45,12 +45,15 @@ Benches
      - ``mbt_track``, ``mbt_agc``
      - FLL pull-in, handover, second-order lock, continuous first write after
        an owner change, integrator saturation, lock detector, AGC step and
-       freeze, and RMS phase error against Bn/(C/N0). Fed at loop rate with a
-       behavioural NCO.
+       freeze, the loop rate output, PLL entry from the FLL with no handover
+       and with the longest one for both orders (static carrier and a
+       40 Hz/s ramp), cycle slips on a 5 kHz/s ramp and on a rate step in the
+       handover, and the RMS phase error against the square root of
+       Bn/(C/N0). Fed at loop rate with a behavioural NCO.
    * - ``track_long``
      - ``mbt_track``
-     - The phase-error target over runs long enough to measure a variance to
-       a few percent. Outside ``make test``.
+     - The phase-error target over runs long enough to measure the RMS error
+       to a few percent. Outside ``make test``.
    * - ``acq``
      - ``mbt_acq``
      - The FFT against NumPy, a carrier within half a bin, a carrier between
@@ -72,7 +75,11 @@ Benches
      - C/N0 against the model from 30 to 65 dB-Hz and with a frequency
        offset, a 5 kHz/s ramp through a 5 s fade, a fade that ends after the
        Doppler has drifted beyond the held frequency (recovery and timeout),
-       scintillation, and estimates seeded at verification.
+       scintillation, estimates seeded at verification, a held ramp that
+       reaches either tracking limit, loss and recovery counts held through a
+       search and cleared by a seed (also one in the clock of a C/N0 result),
+       and the first qualifying interval after the lock dwell with the rate of
+       the third-order loop or the seed, against the held-rate bound.
    * - ``meas``
      - ``mbt_meas``
      - Channel-0 power over 60 dB, a channel 35 dB below channel 0,
@@ -93,7 +100,97 @@ Benches
        in mid-traffic and an access in the first clock after it; a silent
        record stream; the main path from a carrier at the ADC through search,
        verification, FLL and PLL, with the NCO frequency read over APB; ENABLE
-       cleared during an FFT.
+       cleared during an FFT and in every sequencer state; the waits, fades,
+       reacquisition, ramps, COMMIT races and AGC headroom of the list below.
+
+Top-level tests
+---------------
+
+Every top-level test runs the chain at its fastest loop rate (1 MSPS, R = 75,
+H = 2, D = 1) and plays its carrier through the ADC model
+(``dv/tb/mbt_adc_player.sv``), either from a file that the model writes or as
+a tone that the ADC model adds to a noise file, so that it can fade, drift and
+ramp for as long as the test runs. ``check.py`` compares the transition
+records with the model's list, checks every verified line within half a bin,
+and compares the NCO, the held frequency and rate and the measurement records
+with the model's tolerances. A monitor on the output unit's ``seq_state_i``
+counts the clocks, loop samples and tracking updates of every visit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it plays and checks
+   * - ``main_lock_centre``, ``main_lock_sweep``
+     - A 70 dB-Hz carrier found in step 0 or step +1, verified, pulled in and
+       locked. The NCO in lock within the handover transient and six times
+       the written-frequency jitter. The sweep's add-mode writes land inside
+       CIC decimations, at one phase of the 75-clock period.
+   * - ``rec_lock_meas``, ``rec_crosspolar``
+     - Measurement records in lock against the model, channel 1 35 dB below
+       channel 0, and in ``rec_crosspolar`` a crosspolar channel 10 dB
+       stronger than the copolar one.
+   * - ``seq_enable_states``, ``seq_enable_holdover``, ``seq_enable_reacquire``
+     - ENABLE cleared in SEARCH, VERIFY, FLL, PLL, HOLDOVER (before the
+       holdover load) and REACQUIRE: IDLE within two clocks, the NCO at its
+       frequency with zero rate and no further write, no event record and no
+       measurement record holding samples from before the stop.
+   * - ``seq_verify_timeout``
+     - Verification over eight spectra with a ``VERIFY_TIMEOUT`` of 0 and 1:
+       VERIFY lasts no loop sample and exactly 1,024 loop samples, then a new
+       search. The reset timeout then lets the line verify.
+   * - ``seq_holdover``
+     - A fade after lock: PLL, FLL, HOLDOVER and recovery through FLL. The
+       held frequency within 20 Hz and the held rate within 500 Hz/s or the
+       bound of :doc:`holdover` (held rate after lock), whichever is tighter.
+   * - ``seq_reacquire``
+     - A fade past the holdover timeout. The narrow search starts within
+       20 Hz of the held carrier, finds it as it returns, and the loop locks
+       again.
+   * - ``seq_reacq_search``
+     - The carrier stays away through ``REACQ_LIMIT`` narrow sweeps, the
+       sequencer falls back to SEARCH and locks when the carrier returns.
+   * - ``seq_drift_beyond``
+     - The carrier drifts at 1 MHz/s during the fade and returns more than
+       1 kHz from the held frequency. Recovery is declared, the FLL pulls in
+       from the held frequency and the PLL locks on the new one.
+   * - ``seq_low_search``
+     - A search through three C/N0 intervals with no carrier, each below the
+       loss threshold, then the carrier. The verified line must reach PLL.
+   * - ``seq_third_order``
+     - The third-order loop on a 50 kHz/s ramp that steps to 20 kHz/s eight
+       updates into the handover. Lock, the NCO rate within 1% plus 100 Hz/s
+       and no integrator saturation.
+   * - ``seq_ramp_limit``
+     - A 200 kHz/s ramp that carries the tracked carrier past the edge of the
+       wide search (span 0) and on to ``FMAX``, 400 Hz beyond it. The NCO
+       follows within 20 Hz past the edge, ``CLAMP_HIT`` stays clear until
+       the limit, and the NCO then sits at ``FMAX`` and never above it.
+   * - ``seq_commit_update``, ``seq_commit_restart_update``
+     - COMMIT in the access clock of a loop update. The update's write
+       passes, the live set reaches the loop from the next update on, and a
+       restart commit is followed by the search's load of the nominal
+       frequency.
+   * - ``seq_commit_dump``
+     - COMMIT in the clock of a measurement result (live ``DUMP_LENGTH`` and
+       restart with a new mask), and a restart whose flush falls in the clock
+       after, or in the clock of, the last set of an interval. The masks and
+       set counts of the records around each follow :doc:`interface`.
+   * - ``agc_headroom``
+     - Lock at 70 dB-Hz, a live commit to a 20 Hz loop with 1 ms sums, then
+       the copolar channels fade to 35 dB-Hz with a crosspolar channel 30 dB
+       above them. The AGC gain rises by at least 4.0, no saturation flag
+       once it has settled, a sample-exact copy of channel 0 reads 0 dB and
+       0 degrees in every record, and the mean channel-0 power and
+       crosspolar ratio over eight records lie within four standard
+       deviations of the model.
+   * - ``reset_first_commit``, ``reset_first_enable``
+     - COMMIT, a ``SHADOW_CHECK`` read, or ENABLE as the first access after
+       reset, with the setup phase in the first clock after the release.
+
+The statistical tolerances of ``agc_headroom`` are wide, because at
+35 dB-Hz a 1 ms coherent sum holds the carrier only 5 dB above the noise.
 
 Invariants
 ----------
@@ -136,6 +233,51 @@ and reports each unit against 90%. Over the unit benches every unit it reached
 had 96% or more of its lines and branches. The control unit is reached only by
 the top bench, which has not been run under coverage. Exclusions, each with
 its reason, would go in ``dv/coverage_exclusions.tsv``; there are none.
+
+Cover points
+------------
+
+The top bench has an SVA ``cover property`` for each point below
+(``dv/top/top_cover.svh``), named ``cp_<name>``, so that Verilator's user
+coverage counts them and ``make coverage`` reports each as hit or missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover points
+     - Covered when
+   * - ``state_idle`` to ``state_reacquire``
+     - The sequencer is in each of its seven states.
+   * - ``idle_to_search``, ``search_to_verify``, ``verify_to_fll``,
+       ``verify_to_search``, ``verify_to_reacquire``, ``fll_to_pll``,
+       ``fll_to_holdover``, ``fll_to_reacquire``, ``fll_to_search``,
+       ``pll_to_fll``, ``pll_to_holdover``, ``pll_to_search``,
+       ``holdover_to_fll``, ``holdover_to_reacquire``,
+       ``holdover_to_search``, ``reacquire_to_verify``,
+       ``reacquire_to_search``
+     - Each transition of :doc:`control`, the restart commits included.
+   * - ``search_to_idle`` to ``reacquire_to_idle``
+     - ENABLE cleared in each state.
+   * - ``verify_one_clock``
+     - VERIFY left in its first clock (a timeout of 0).
+   * - ``commit_at_update``, ``commit_at_result``, ``commit_at_boundary``
+     - A COMMIT access clock on a loop update in PLL, on a measurement
+       result, and on a loop-sample boundary.
+   * - ``commit_refused``
+     - A COMMIT answered with PSLVERR.
+   * - ``clamp_in_pll``, ``third_order_lock``, ``third_order_handover``,
+       ``holdover_load``, ``first_access_commit``
+     - A clamp while the PLL tracks, the third-order loop locked and in its
+       handover, a holdover NCO load, and a COMMIT as the first access after
+       reset.
+   * - ``fifo_full``, ``record_drop``, ``pps_reject``, ``pps_missing``
+     - The record FIFO without room for a record, a record dropped, and a
+       PPS edge rejected or missing.
+   * - ``flag_sat_mixer`` to ``flag_sat_agc``, ``flag_clamp_hit``,
+       ``flag_integrator_sat``, ``flag_agc_gain_limit``,
+       ``flag_record_drop``, ``flag_holdover_sat``
+     - A FLAGS read that shows the flag.
 
 Proofs
 ------

@@ -573,7 +573,8 @@ def phase_noise(out, expect):
     rms_deg = math.degrees(math.sqrt(stats["mean_square"]))
     theory_deg = math.degrees(math.sqrt(expect["theory"]))
     print(f"RESULT {expect['test']}: C/N0 {expect['cn0']} dB-Hz, loop rate "
-          f"{expect['design']['loop_rate']:.0f} SPS, PLL M = {1 << expect['cfg']['pll_sum_log2']}, "
+          f"{expect['design']['loop_rate']:.0f} SPS, PLL order {2 + expect['cfg']['pll_third_order']}, "
+          f"M = {1 << expect['cfg']['pll_sum_log2']}, "
           f"Bn T = {expect['bn_t']:.4f}, {int(stats['count'])} loop samples measured, "
           f"RMS {rms_deg:.3f} deg against theory {theory_deg:.3f} deg, "
           f"RMS ratio {rms_ratio:.3f} (target 1 +/- {RMS_TOLERANCE}), "
@@ -595,7 +596,7 @@ def main():
     out = Path(opts.out)
     expect = json.loads((out / "expect.json").read_text())
     try:
-        if opts.test.startswith("pn_"):
+        if opts.test.startswith(("pn_", "pn3_")):
             problems = replay(out, expect) + phase_noise(out, expect)
         else:
             problems = replay(out, expect)

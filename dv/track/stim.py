@@ -255,9 +255,13 @@ def build(test, seed):
     expect = {"test": test}
     words = test.split("_")
 
-    if words[0] == "pn":
+    if words[0] in ("pn", "pn3"):
         rate_name, cn0 = words[1], int(words[2])
         cfg, design = base(rate_name)
+        if words[0] == "pn3":
+            design["pll"] = ld.design(BN, design["pll_period"], design["tau"], order=3)
+            cfg["pll_third_order"] = 1
+            cfg.update(ld.registers(design["pll"], fll=False))
         settle = int(round(1.0 * design["loop_rate"])) if rate_name == "5k" else 100_000
         measured = int(words[3]) if len(words) > 3 else 200_000
         carrier(cfg, 3.0, cn0, design["loop_rate"], rng)
