@@ -60,6 +60,7 @@ module mbt_pll_filter
   logic signed [RATE_STATE_W-1:0] rho_base_q;
   logic                           busy_q;
   logic        [      STEP_W-1:0] step_q;
+  logic                           no_rate_q;
 
   logic signed [            32:0] pll_error;
   logic signed [            32:0] rate_error;
@@ -71,11 +72,13 @@ module mbt_pll_filter
     if (!rst_ni) begin
       busy_q     <= 1'b0;
       step_q     <= '0;
+      no_rate_q  <= 1'b0;
       nu_base_q  <= '0;
       rho_base_q <= '0;
     end else if (start_i) begin
       busy_q     <= 1'b1;
       step_q     <= '0;
+      no_rate_q  <= pll_i && !third_order_i;
       nu_base_q  <= reload_i ? nco_status_i.freq : nu_q;
       rho_base_q <= reload_i ? {nco_status_i.rate, 16'd0} : rho_q;
     end else if (busy_q) begin
@@ -280,11 +283,13 @@ module mbt_pll_filter
   logic                           nu_limited;
   logic                           rho_limited;
 
+  // The second-order loop keeps no rate. Its update still advances nu at the
+  // rate written before, so the frequency carries on where the ramp left it.
   always_comb begin
     nu_limited  = below_lo || above_hi;
-    rho_limited = !rate_in_range_q;
+    rho_limited = !rate_in_range_q && !no_rate_q;
     nu_next     = below_lo ? limit_lo_i : above_hi ? limit_hi_i : FREQ_W'(freq_sum_q);
-    if (nu_limited) begin
+    if (nu_limited || no_rate_q) begin
       rho_next = '0;
     end else if (rho_limited) begin
       rho_next = rate_negative_q ? {1'b1, {(RATE_STATE_W - 1) {1'b0}}}
@@ -332,6 +337,9 @@ module mbt_pll_filter
       nu_within_limits_a,
       (busy_q && step_q == STEP_W'(COMMIT_STEP)) |=> (nu_q >= limit_lo_i && nu_q <= limit_hi_i),
       clk_i, rst_ni)
+  `MBT_ASSERT(second_order_no_rate_a,
+              (busy_q && step_q == STEP_W'(COMMIT_STEP) && no_rate_q) |=> rho_q == '0, clk_i,
+              rst_ni)
   `MBT_ASSERT(limit_raises_flag_a,
               (busy_q && step_q == STEP_W'(COMMIT_STEP) && (nu_limited || rho_limited)) |=> sat_o,
               clk_i, rst_ni)

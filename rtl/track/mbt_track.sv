@@ -118,6 +118,7 @@ module mbt_track
   nco_cmd_t           filter_cmd;
   logic               integrator_sat;
   logic        [ 1:0] write_epoch_q;
+  logic               write_rate_q;
   freq_t              unused_freq_state;
   logic signed [47:0] unused_rate_state;
 
@@ -169,8 +170,10 @@ module mbt_track
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_epoch_q <= '0;
+      write_rate_q  <= 1'b0;
     end else if (start) begin
       write_epoch_q <= epoch_q;
+      write_rate_q  <= pll_sum && cfg_i.pll_third_order;
     end
   end
 
@@ -197,6 +200,20 @@ module mbt_track
       .locked_o       (locked)
   );
 
+  // Loop rate for the holdover tracker, taken from third-order PLL writes
+  logic  loop_rate_valid;
+  rate_t loop_rate_q;
+
+  assign loop_rate_valid = nco_cmd_o.valid && write_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_rate_q <= '0;
+    end else if (loop_rate_valid) begin
+      loop_rate_q <= nco_cmd_o.rate;
+    end
+  end
+
   // Status
   logic signed [15:0] phase_error_q;
 
@@ -209,14 +226,14 @@ module mbt_track
   end
 
   always_comb begin
-    status_o.fll_converged  = in_fll && fll_converged;
-    status_o.handover_done  = in_pll && handover_q >= cfg_i.handover_updates;
-    status_o.pll_locked     = locked;
-    status_o.integrator_sat = integrator_sat;
-    status_o.lock_metric    = lock_metric;
-    status_o.phase_error    = phase_error_q;
-    status_o.loop_rate_valid = 1'b0;
-    status_o.loop_rate       = '0;
+    status_o.fll_converged   = in_fll && fll_converged;
+    status_o.handover_done   = in_pll && handover_q >= cfg_i.handover_updates;
+    status_o.pll_locked      = locked;
+    status_o.integrator_sat  = integrator_sat;
+    status_o.lock_metric     = lock_metric;
+    status_o.phase_error     = phase_error_q;
+    status_o.loop_rate_valid = loop_rate_valid;
+    status_o.loop_rate       = loop_rate_valid ? nco_cmd_o.rate : loop_rate_q;
   end
 
   `MBT_ASSERT(write_only_tracking_a, nco_cmd_o.valid |-> tracking, clk_i, rst_ni)
@@ -227,6 +244,8 @@ module mbt_track
   `MBT_ASSERT(handover_bounded_a,
               (start && pll_sum && fll_apply) |-> handover_q < cfg_i.handover_updates, clk_i,
               rst_ni)
+  `MBT_ASSERT(loop_rate_third_order_a,
+              status_o.loop_rate_valid |-> nco_cmd_o.valid && write_rate_q, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(cmd_valid_known_a, nco_cmd_o.valid, clk_i, rst_ni)
 
 endmodule
