@@ -244,8 +244,8 @@ module mbt_cn0_est
   logic feeding_q;
   logic first_feed_q;
   logic last_feed_q;
-  logic signed [SQ_W-1:0] operand_q;
-  logic signed [2*SQ_W-1:0] square_q;
+  (* keep *) logic signed [SQ_W-1:0] operand_q;
+  (* keep *) logic signed [SQ_W-1:0] cross_operand_q;
   logic signed [2*SQ_W-1:0] square_qq;
   logic [2:0] square_valid_q;
   logic [1:0] square_index_q[3];
@@ -275,10 +275,48 @@ module mbt_cn0_est
     end
   end
 
+  // Square in two clocks from half-width products, because one 20 x 20
+  // multiply misses the clock. With x = high * 2^10 + low and low unsigned,
+  // x^2 = {high^2, low^2} + high * low * 2^11, one prefix add. The cross
+  // product has its own copy of the operand to keep the fan-out down.
+  localparam int unsigned HALF_SQ_W = SQ_W / 2;
+  localparam int unsigned CROSS_SHIFT = HALF_SQ_W + 1;
+  localparam int unsigned CROSS_ADD_W = 2 * SQ_W - CROSS_SHIFT;
+
+  logic signed [  HALF_SQ_W-1:0] operand_high;
+  logic        [  HALF_SQ_W-1:0] operand_low;
+  logic signed [  HALF_SQ_W-1:0] cross_high;
+  logic        [  HALF_SQ_W-1:0] cross_low;
+  logic        [       SQ_W-1:0] high_square_q;
+  logic        [       SQ_W-1:0] low_square_q;
+  logic signed [       SQ_W-1:0] cross_q;
+  logic        [     2*SQ_W-1:0] square_parts;
+  logic        [CROSS_ADD_W-1:0] square_upper;
+  logic                          unused_square_carry;
+
+  assign operand_high = operand_q[SQ_W-1:HALF_SQ_W];
+  assign operand_low  = operand_q[HALF_SQ_W-1:0];
+  assign cross_high   = cross_operand_q[SQ_W-1:HALF_SQ_W];
+  assign cross_low    = cross_operand_q[HALF_SQ_W-1:0];
+  assign square_parts = {high_square_q, low_square_q};
+
+  mbt_prefix_add #(
+      .WIDTH(CROSS_ADD_W)
+  ) u_square_add (
+      .a_i    (square_parts[2*SQ_W-1:CROSS_SHIFT]),
+      .b_i    (CROSS_ADD_W'(cross_q)),
+      .carry_i(1'b0),
+      .sum_o  (square_upper),
+      .carry_o(unused_square_carry)
+  );
+
   always_ff @(posedge clk_i) begin
-    operand_q <= scaled_q[feed_q];
-    square_q  <= operand_q * operand_q;
-    square_qq <= square_q;
+    operand_q       <= scaled_q[feed_q];
+    cross_operand_q <= scaled_q[feed_q];
+    high_square_q   <= SQ_W'(operand_high * operand_high);
+    low_square_q    <= SQ_W'(operand_low * operand_low);
+    cross_q         <= cross_high * $signed({1'b0, cross_low});
+    square_qq       <= {square_upper, square_parts[CROSS_SHIFT-1:0]};
   end
 
   logic add_s;

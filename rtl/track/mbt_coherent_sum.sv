@@ -81,6 +81,31 @@ module mbt_coherent_sum
   end
 
   // Low chunk
+  logic [LOW_W-1:0] low_sum_re;
+  logic [LOW_W-1:0] low_sum_im;
+  logic             low_carry_re;
+  logic             low_carry_im;
+
+  mbt_prefix_add #(
+      .WIDTH(LOW_W)
+  ) u_low_re (
+      .a_i    (first ? '0 : low_re_q),
+      .b_i    (set_i.ch[0].re),
+      .carry_i(1'b0),
+      .sum_o  (low_sum_re),
+      .carry_o(low_carry_re)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOW_W)
+  ) u_low_im (
+      .a_i    (first ? '0 : low_im_q),
+      .b_i    (set_i.ch[0].im),
+      .carry_i(1'b0),
+      .sum_o  (low_sum_im),
+      .carry_o(low_carry_im)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_pending_q <= 1'b0;
@@ -95,14 +120,10 @@ module mbt_coherent_sum
     end else begin
       high_pending_q <= sample;
       if (sample) begin
-        logic [LOW_W:0] total_re;
-        logic [LOW_W:0] total_im;
-        total_re = {1'b0, first ? '0 : low_re_q} + {1'b0, set_i.ch[0].re};
-        total_im = {1'b0, first ? '0 : low_im_q} + {1'b0, set_i.ch[0].im};
-        low_re_q   <= total_re[LOW_W-1:0];
-        low_im_q   <= total_im[LOW_W-1:0];
-        carry_re_q <= total_re[LOW_W];
-        carry_im_q <= total_im[LOW_W];
+        low_re_q   <= low_sum_re;
+        low_im_q   <= low_sum_im;
+        carry_re_q <= low_carry_re;
+        carry_im_q <= low_carry_im;
         sign_re_q  <= set_i.ch[0].re[DATA_W-1];
         sign_im_q  <= set_i.ch[0].im[DATA_W-1];
         first_q    <= first;

@@ -24,10 +24,14 @@ module mbt_cordic
   localparam int unsigned DEPTH = CORDIC_STAGES + 1;
 
   logic        [DEPTH-1:0] valid_q;
-  logic signed [     23:0] x_q     [DEPTH];
-  logic signed [     23:0] y_q     [DEPTH];
-  logic signed [     23:0] z_q     [DEPTH];
-  logic        [TAG_W-1:0] tag_q   [DEPTH];
+  logic signed [     23:0] x_q       [DEPTH];
+  logic signed [     23:0] y_q       [DEPTH];
+  logic signed [     23:0] z_q       [DEPTH];
+  logic        [TAG_W-1:0] tag_q     [DEPTH];
+
+  // Three copies of the sign of y, one for each of the x, y and z adds, so
+  // that one flop does not drive all 72 bits of a stage
+  (* keep *)logic        [      2:0] negative_q[DEPTH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,32 +42,75 @@ module mbt_cordic
   end
 
   // Pre-rotation
+  logic signed [23:0] y_start;
+
+  assign y_start = x_i[23] ? -y_i : y_i;
+
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= tag_i;
+    tag_q[0]      <= tag_i;
+    y_q[0]        <= y_start;
+    negative_q[0] <= {3{y_start[23]}};
     if (x_i[23]) begin
       x_q[0] <= -x_i;
-      y_q[0] <= -y_i;
       z_q[0] <= 24'sh800000;
     end else begin
       x_q[0] <= x_i;
-      y_q[0] <= y_i;
       z_q[0] <= '0;
     end
   end
 
   // Iterations
+  // The adds are prefix adds, because a 24-bit ripple add behind the fan-out
+  // of the sign does not fit one clock.
   for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_stage
+    logic signed [23:0] x_shifted;
+    logic signed [23:0] y_shifted;
+    logic        [23:0] x_next;
+    logic        [23:0] y_next;
+    logic        [23:0] z_next;
+    logic               unused_carry_x;
+    logic               unused_carry_y;
+    logic               unused_carry_z;
+
+    assign x_shifted = x_q[i] >>> i;
+    assign y_shifted = y_q[i] >>> i;
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_x_add (
+        .a_i    (x_q[i]),
+        .b_i    (y_shifted ^ {24{negative_q[i][0]}}),
+        .carry_i(negative_q[i][0]),
+        .sum_o  (x_next),
+        .carry_o(unused_carry_x)
+    );
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_y_add (
+        .a_i    (y_q[i]),
+        .b_i    (x_shifted ^ {24{!negative_q[i][1]}}),
+        .carry_i(!negative_q[i][1]),
+        .sum_o  (y_next),
+        .carry_o(unused_carry_y)
+    );
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_z_add (
+        .a_i    (z_q[i]),
+        .b_i    (negative_q[i][2] ? -CORDIC_ANGLE[i] : CORDIC_ANGLE[i]),
+        .carry_i(1'b0),
+        .sum_o  (z_next),
+        .carry_o(unused_carry_z)
+    );
+
     always_ff @(posedge clk_i) begin
       tag_q[i+1] <= tag_q[i];
-      if (!y_q[i][23]) begin
-        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + $signed(CORDIC_ANGLE[i]);
-      end else begin
-        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - $signed(CORDIC_ANGLE[i]);
-      end
+      x_q[i+1] <= x_next;
+      y_q[i+1] <= y_next;
+      negative_q[i+1] <= {3{y_next[23]}};
+      z_q[i+1] <= z_next;
     end
   end
 

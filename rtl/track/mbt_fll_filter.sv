@@ -73,11 +73,66 @@ module mbt_fll_filter
   logic        [15:0] dwell_q;
   logic signed [23:0] sample;
   logic signed [24:0] bound;
+  logic        [23:0] difference;
+  logic        [23:0] average_sum;
+  logic        [24:0] above_low;
+  logic        [24:0] below_high;
   logic               within_bound;
+  logic               unused_carry_0;
+  logic               unused_carry_1;
+  logic               unused_carry_2;
+  logic               unused_carry_3;
 
   assign sample = 24'(freq_i >>> 1);
-  assign bound = 25'({conv_thresh_i, 3'd0});
-  assign within_bound = 25'(average_q) + bound > 0 && 25'(average_q) - bound < 0;
+  assign bound  = 25'({conv_thresh_i, 3'd0});
+
+  // Prefix adds, because a 24-bit ripple add followed by the shifter or the
+  // sign test misses the clock
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_difference (
+      .a_i    (sample),
+      .b_i    (~average_q),
+      .carry_i(1'b1),
+      .sum_o  (difference),
+      .carry_o(unused_carry_0)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_average (
+      .a_i    (average_q),
+      .b_i    (step_q),
+      .carry_i(1'b0),
+      .sum_o  (average_sum),
+      .carry_o(unused_carry_1)
+  );
+
+  // |A| < bound as A + bound > 0 and A - bound < 0
+  mbt_prefix_add #(
+      .WIDTH(25)
+  ) u_above_low (
+      .a_i    (25'(average_q)),
+      .b_i    (bound),
+      .carry_i(1'b0),
+      .sum_o  (above_low),
+      .carry_o(unused_carry_2)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(25)
+  ) u_below_high (
+      .a_i    (25'(average_q)),
+      .b_i    (~bound),
+      .carry_i(1'b1),
+      .sum_o  (below_high),
+      .carry_o(unused_carry_3)
+  );
+
+  assign within_bound = !above_low[24] && (|above_low) && below_high[24];
+
+  logic unused_low_bits;
+  assign unused_low_bits = ^below_high[23:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,10 +154,10 @@ module mbt_fll_filter
       test_q <= add_q;
       if (average_i) begin
         sample_q <= sample;
-        step_q   <= (sample - average_q) >>> avg_shift_i;
+        step_q   <= $signed(difference) >>> avg_shift_i;
       end
       if (add_q) begin
-        average_q <= loaded_q ? average_q + step_q : sample_q;
+        average_q <= loaded_q ? $signed(average_sum) : sample_q;
         loaded_q  <= 1'b1;
       end
       if (test_q) begin

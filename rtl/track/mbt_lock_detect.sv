@@ -22,6 +22,33 @@ module mbt_lock_detect (
 
   assign metric_o = 16'(average_q >>> 7);
 
+  // Prefix adds, because a 24-bit ripple add with the shifter or the clear
+  // behind it misses the clock
+  logic [23:0] difference;
+  logic [23:0] average_sum;
+  logic        unused_carry_0;
+  logic        unused_carry_1;
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_difference (
+      .a_i    ({cos_i[15], cos_i, 7'd0}),
+      .b_i    (~average_q),
+      .carry_i(1'b1),
+      .sum_o  (difference),
+      .carry_o(unused_carry_0)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_average (
+      .a_i    (average_q),
+      .b_i    (step_q),
+      .carry_i(1'b0),
+      .sum_o  (average_sum),
+      .carry_o(unused_carry_1)
+  );
+
   // One update takes three clocks: the shifted step, the add, and the
   // threshold compare on the new metric. Each needs most of a clock, and
   // updates are far apart.
@@ -41,10 +68,10 @@ module mbt_lock_detect (
       add_q     <= update_i;
       compare_q <= add_q;
       if (update_i) begin
-        step_q <= ($signed({cos_i[15], cos_i, 7'd0}) - average_q) >>> avg_shift_i;
+        step_q <= $signed(difference) >>> avg_shift_i;
       end
       if (add_q) begin
-        average_q <= average_q + step_q;
+        average_q <= $signed(average_sum);
       end
       if (compare_q) begin
         if (!locked_o && metric_o >= lock_thresh_i) begin
