@@ -15,6 +15,8 @@ from mbt_model import track  # noqa: E402
 # The target is on the RMS phase error, so 10% of the RMS is 0.81 to 1.21 of the variance
 RMS_TOLERANCE = 0.10
 MAX_SHOWN = 12
+# TRACK_LATENCY less SUM_LATENCY: clocks from sum_o to the write of its update
+WRITE_AFTER_SUM = 54
 STATUS_FIELDS = 10
 WRITE_FIELDS = 12
 
@@ -100,6 +102,10 @@ def replay(out, expect):
     writes = read_rows(out / "writes.txt", WRITE_FIELDS)
     status = read_rows(out / "status.txt", STATUS_FIELDS)
     schedule = (LimitSchedule if expect["test"] == "track_limits" else Schedule)(expect["events"])
+    # mode changes by clock: a change to off or hold, or a load, drops a write still on its way
+    stops = [row[1] for row in read_rows(out / "mode_cycles.txt", 4)
+             if row[2] in (track.TRK_OFF, track.TRK_HOLD) or row[3]]
+    dropped = []
     loop = track.Loop(cfg)
     agc = track.Agc(cfg) if cfg.get("use_agc") else None
     gains = []
@@ -125,6 +131,9 @@ def replay(out, expect):
         if agc is not None:
             agc.detect(re, im, k, schedule.frozen)
             gains[-1][3] = agc.gain
+        if write is not None and any(cycle < stop <= cycle + WRITE_AFTER_SUM for stop in stops):
+            dropped.append(sample)
+            write = None
         if write is not None:
             expected_writes.append(write)
             following = sums[position + 1][1] if position + 1 < len(sums) else math.inf
@@ -147,7 +156,10 @@ def replay(out, expect):
                                 f"mode/freq_en/rate_en {form}, model freq {want[0]} rate {want[1]}")
     if len(writes) != len(expected_writes):
         problems.append(f"{len(writes)} writes, model {len(expected_writes)}")
-    print(f"writes: {min(len(writes), len(expected_writes))} compared, {mismatches} differ")
+    print(f"writes: {min(len(writes), len(expected_writes))} compared, {mismatches} differ, "
+          f"{len(dropped)} dropped at the port")
+    if expect.get("drops") is not None and len(dropped) != expect["drops"]:
+        problems.append(f"{len(dropped)} writes dropped, the test plans {expect['drops']}")
 
     # loop rate: pulsed with every third-order PLL write, with its rate
     rate_mismatches = 0

@@ -249,6 +249,38 @@ def entry(test, cfg, events, expect, design, rng):
     expect["locked"] = True
 
 
+# Writes dropped at the port: a third-order PLL with the bench not waiting for
+# writes, and a change to hold, or a load, 3 samples after a sum has ended
+DROP_SUM_LOG2 = 6
+DROP_SCHEDULE = (
+    # sample, mode, load
+    (64 * 100 + 63 + 3, track.TRK_HOLD, False),
+    (7_000, track.TRK_PLL, True),
+    (7_000 + 64 * 50 + 63 + 3, track.TRK_HOLD, False),
+    (11_000, track.TRK_PLL, True),
+    (11_000 + 64 * 40 + 63 + 3, track.TRK_PLL, True),
+)
+
+
+def drop(cfg, events, expect, design, rng):
+    loop_rate = design["loop_rate"]
+    carrier(cfg, 0.0, 60.0, loop_rate, rng)
+    cfg["carrier_rate"] = track.rate_word(2000.0)
+    cfg["nco_freq"] = cfg["carrier_freq"]
+    cfg["nco_rate"] = cfg["carrier_rate"]
+    cfg["pll_sum_log2"] = DROP_SUM_LOG2
+    cfg["pll_third_order"] = 1
+    pll_period = (1 << DROP_SUM_LOG2) / loop_rate
+    design["pll"], design["pll_period"] = ld.design(BN, pll_period, design["tau"], order=3), pll_period
+    cfg.update(ld.registers(design["pll"], fll=False))
+    cfg["write_wait"] = 0
+    cfg["samples"] = 16_000
+    events.append((0, "mode", track.TRK_PLL, "load"))
+    for sample, mode, load in DROP_SCHEDULE:
+        events.append((sample, "mode", mode, "load" if load else "-"))
+    expect["drops"] = 3
+
+
 def build(test, seed):
     rng = np.random.default_rng(seed)
     events = []
@@ -368,6 +400,8 @@ def build(test, seed):
             doppler(test, cfg, events, expect, design, rng)
         elif test in ENTRY_TESTS:
             entry(test, cfg, events, expect, design, rng)
+        elif test == "loop_rate_drop":
+            drop(cfg, events, expect, design, rng)
         else:
             raise SystemExit(f"unknown test {test}")
 

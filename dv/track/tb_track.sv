@@ -112,6 +112,7 @@ module tb_track #(
   int status_log;
   int agc_log;
   int phase_log;
+  int mode_log;
 
   function automatic string path(string name);
     return {out_dir, "/", name};
@@ -297,18 +298,26 @@ module tb_track #(
     return expect_re == re && expect_im == im;
   endfunction
 
+  // NCO status by clock, so a write is logged with the status its update sampled
+  localparam int unsigned WRITE_DELAY = 27;
+  longint status_freq_ring[32];
+  longint status_rate_ring[32];
+
   // Output capture and checks
   track_status_t status_q;
   rate_t loop_rate_q;
   int unsigned loop_rate_pulses;
   always @(posedge clk) begin
     if (rst_n) begin
+      status_freq_ring[cycle%32] = nco_freq;
+      status_rate_ring[cycle%32] = nco_rate;
       if (nco_cmd.valid) begin
         writes_seen++;
         pending.push_back('{due: sample_index + 1 + nco_delay, cmd: nco_cmd});
         $fdisplay(write_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                   sample_index, track_ctrl.mode, nco_cmd.mode, nco_cmd.freq_en, nco_cmd.rate_en,
-                  longint'(nco_cmd.freq), longint'(nco_cmd.rate), nco_freq, nco_rate,
+                  longint'(nco_cmd.freq), longint'(nco_cmd.rate),
+                  status_freq_ring[(cycle-WRITE_DELAY)%32], status_rate_ring[(cycle-WRITE_DELAY)%32],
                   track_status.loop_rate_valid, longint'(track_status.loop_rate));
       end
 
@@ -478,6 +487,7 @@ module tb_track #(
           void'($sscanf(event_value, "%d", value));
           track_ctrl.mode = track_mode_e'(value);
           load_pending = event_extra == "load";
+          $fdisplay(mode_log, "%0d %0d %0d %0d", sample_index, cycle, value, load_pending);
         end
         "amplitude": begin
           void'($sscanf(event_value, "%f", scale));
@@ -631,6 +641,7 @@ module tb_track #(
     status_log = $fopen(path("status.txt"), "w");
     agc_log = $fopen(path("agc.txt"), "w");
     phase_log = $fopen(path("phase_sums.txt"), "w");
+    mode_log = $fopen(path("mode_cycles.txt"), "w");
     read_event();
 
     repeat (8) tick();
@@ -697,13 +708,15 @@ module tb_track #(
       advance_one_sample();
       sample_index++;
     end
-    repeat (write_wait) tick();
+    // a write of the last sum is still on its way when the bench does not wait for it
+    repeat (write_wait + 100) tick();
 
     $fclose(write_log);
     $fclose(sum_log);
     $fclose(status_log);
     $fclose(agc_log);
     $fclose(phase_log);
+    $fclose(mode_log);
     begin
       int file;
       file = $fopen(path("phase_stats.txt"), "w");
