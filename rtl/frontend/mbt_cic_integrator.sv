@@ -93,102 +93,135 @@ module mbt_cic_integrator
   logic [19:0] s5_2_sum;
 
   // Each chunk restarts from zero when the flush token passes it, and adds
-  // its input only on a valid sample. A held sample gives no carry.
-  // Chunks of 23 and 24 bits use prefix adders.
+  // its input only on a valid sample. A held sample gives no carry. The wide
+  // chunks add without the tokens and the tokens pick the result, which keeps
+  // the token fan-out off the carry network.
+  logic [24:0] s1_0_full;
+  logic [24:0] s1_1_full;
+  logic [24:0] s2_1_full;
+  logic [24:0] s3_1_full;
+  logic [23:0] s4_1_full;
+  logic [19:0] s1_2_full;
+  logic [19:0] s2_2_full;
+  logic [19:0] s3_2_full;
+  logic [19:0] s4_2_full;
+  logic [19:0] s5_2_full;
+  logic [ 4:0] unused_top_carry;
+
   mbt_frontend_prefix_add u_s1_0_add (
-      .a_i    (flush_i[0] ? 24'd0 : s1_0_q),
-      .b_i    (valid_i[0] ? input_0_q : 24'd0),
+      .a_i    (s1_0_q),
+      .b_i    (input_0_q),
       .carry_i(1'b0),
-      .sum_o  (s1_0_sum[23:0]),
-      .carry_o(s1_0_sum[24])
+      .sum_o  (s1_0_full[23:0]),
+      .carry_o(s1_0_full[24])
   );
 
   mbt_frontend_prefix_add u_s1_1_add (
-      .a_i    (flush_i[1] ? 24'd0 : s1_1_q),
-      .b_i    (valid_i[1] ? input_1_late_q : 24'd0),
+      .a_i    (s1_1_q),
+      .b_i    (input_1_late_q),
       .carry_i(s1_1_carry_q),
-      .sum_o  (s1_1_sum[23:0]),
-      .carry_o(s1_1_sum[24])
+      .sum_o  (s1_1_full[23:0]),
+      .carry_o(s1_1_full[24])
   );
 
   mbt_frontend_prefix_add u_s2_1_add (
-      .a_i    (flush_i[2] ? 24'd0 : s2_1_q),
-      .b_i    (valid_i[2] ? s1_1_q : 24'd0),
+      .a_i    (s2_1_q),
+      .b_i    (s1_1_q),
       .carry_i(s2_1_carry_q),
-      .sum_o  (s2_1_sum[23:0]),
-      .carry_o(s2_1_sum[24])
+      .sum_o  (s2_1_full[23:0]),
+      .carry_o(s2_1_full[24])
   );
 
   mbt_frontend_prefix_add u_s3_1_add (
-      .a_i    (flush_i[3] ? 24'd0 : s3_1_q),
-      .b_i    (valid_i[3] ? s2_1_q : 24'd0),
+      .a_i    (s3_1_q),
+      .b_i    (s2_1_q),
       .carry_i(s3_1_carry_q),
-      .sum_o  (s3_1_sum[23:0]),
-      .carry_o(s3_1_sum[24])
+      .sum_o  (s3_1_full[23:0]),
+      .carry_o(s3_1_full[24])
   );
 
   mbt_frontend_prefix_add #(
       .WIDTH(23)
   ) u_s4_1_add (
-      .a_i    (flush_i[4] ? 23'd0 : s4_1_q),
-      .b_i    (valid_i[4] ? s3_1_q[23:1] : 23'd0),
+      .a_i    (s4_1_q),
+      .b_i    (s3_1_q[23:1]),
       .carry_i(1'b0),
-      .sum_o  (s4_1_sum[22:0]),
-      .carry_o(s4_1_sum[23])
+      .sum_o  (s4_1_full[22:0]),
+      .carry_o(s4_1_full[23])
   );
-
-  // The top chunks wrap, so their carry out is not needed
-  logic [4:0] unused_top_carry;
 
   mbt_frontend_prefix_add #(
       .WIDTH(20)
   ) u_s1_2_add (
-      .a_i    (flush_i[2] ? 20'd0 : s1_2_q),
-      .b_i    (valid_i[2] ? input_2_later_q : 20'd0),
+      .a_i    (s1_2_q),
+      .b_i    (input_2_later_q),
       .carry_i(s1_2_carry_q),
-      .sum_o  (s1_2_sum),
+      .sum_o  (s1_2_full[19:0]),
       .carry_o(unused_top_carry[0])
   );
 
   mbt_frontend_prefix_add #(
       .WIDTH(20)
   ) u_s2_2_add (
-      .a_i    (flush_i[3] ? 20'd0 : s2_2_q),
-      .b_i    (valid_i[3] ? s1_2_q : 20'd0),
+      .a_i    (s2_2_q),
+      .b_i    (s1_2_q),
       .carry_i(s2_2_carry_q),
-      .sum_o  (s2_2_sum),
+      .sum_o  (s2_2_full[19:0]),
       .carry_o(unused_top_carry[1])
   );
 
   mbt_frontend_prefix_add #(
       .WIDTH(20)
   ) u_s3_2_add (
-      .a_i    (flush_i[4] ? 20'd0 : s3_2_q),
-      .b_i    (valid_i[4] ? s2_2_q : 20'd0),
+      .a_i    (s3_2_q),
+      .b_i    (s2_2_q),
       .carry_i(s3_2_carry_q),
-      .sum_o  (s3_2_sum),
+      .sum_o  (s3_2_full[19:0]),
       .carry_o(unused_top_carry[2])
   );
 
   mbt_frontend_prefix_add #(
       .WIDTH(20)
   ) u_s4_2_add (
-      .a_i    (flush_i[5] ? 20'd0 : s4_2_q),
-      .b_i    (valid_i[5] ? s3_2_q : 20'd0),
+      .a_i    (s4_2_q),
+      .b_i    (s3_2_q),
       .carry_i(s4_2_carry_q),
-      .sum_o  (s4_2_sum),
+      .sum_o  (s4_2_full[19:0]),
       .carry_o(unused_top_carry[3])
   );
 
   mbt_frontend_prefix_add #(
       .WIDTH(20)
   ) u_s5_2_add (
-      .a_i    (flush_i[6] ? 20'd0 : s5_2_q),
-      .b_i    (valid_i[6] ? s4_2_q : 20'd0),
+      .a_i    (s5_2_q),
+      .b_i    (s4_2_q),
       .carry_i(s5_2_carry_q),
-      .sum_o  (s5_2_sum),
+      .sum_o  (s5_2_full[19:0]),
       .carry_o(unused_top_carry[4])
   );
+
+  always_comb begin
+    s1_0_sum = valid_i[0] ? s1_0_full : 25'(s1_0_q);
+    if (flush_i[0]) s1_0_sum = valid_i[0] ? 25'(input_0_q) : '0;
+    s1_1_sum = valid_i[1] ? s1_1_full : 25'(s1_1_q);
+    if (flush_i[1]) s1_1_sum = valid_i[1] ? 25'(input_1_late_q) : '0;
+    s2_1_sum = valid_i[2] ? s2_1_full : 25'(s2_1_q);
+    if (flush_i[2]) s2_1_sum = valid_i[2] ? 25'(s1_1_q) : '0;
+    s3_1_sum = valid_i[3] ? s3_1_full : 25'(s3_1_q);
+    if (flush_i[3]) s3_1_sum = valid_i[3] ? 25'(s2_1_q) : '0;
+    s4_1_sum = valid_i[4] ? s4_1_full : 24'(s4_1_q);
+    if (flush_i[4]) s4_1_sum = valid_i[4] ? 24'(s3_1_q[23:1]) : '0;
+    s1_2_sum = valid_i[2] ? s1_2_full : 20'(s1_2_q);
+    if (flush_i[2]) s1_2_sum = valid_i[2] ? 20'(input_2_later_q) : '0;
+    s2_2_sum = valid_i[3] ? s2_2_full : 20'(s2_2_q);
+    if (flush_i[3]) s2_2_sum = valid_i[3] ? 20'(s1_2_q) : '0;
+    s3_2_sum = valid_i[4] ? s3_2_full : 20'(s3_2_q);
+    if (flush_i[4]) s3_2_sum = valid_i[4] ? 20'(s2_2_q) : '0;
+    s4_2_sum = valid_i[5] ? s4_2_full : 20'(s4_2_q);
+    if (flush_i[5]) s4_2_sum = valid_i[5] ? 20'(s3_2_q) : '0;
+    s5_2_sum = valid_i[6] ? s5_2_full : 20'(s5_2_q);
+    if (flush_i[6]) s5_2_sum = valid_i[6] ? 20'(s4_2_q) : '0;
+  end
 
   always_comb begin
     s2_0_sum = {1'b0, flush_i[1] ? 17'd0 : s2_0_q} + {1'b0, valid_i[1] ? s1_0_q[23:7] : 17'd0};

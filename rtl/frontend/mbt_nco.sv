@@ -216,8 +216,9 @@ module mbt_nco
   logic [F2_W-1:0] freq_2_q;
   logic [     1:0] freq_carry_1_q;
   logic [     1:0] freq_carry_2_q;
+  logic            freq_carry_2_add_q;
   logic [F0_W+1:0] freq_0_sum;
-  logic [F1_W+1:0] freq_1_sum;
+  logic [F1_W-1:0] freq_1_sum;
   logic [F2_W-1:0] freq_2_sum;
   logic [F2_W-1:0] addend_2_q;
   logic [F0_W-1:0] step_0;
@@ -252,34 +253,36 @@ module mbt_nco
 
   // Middle chunk: two carry-save levels take the four terms to two words.
   // The upper bit of the incoming carry (0 .. 2) enters the second level and
-  // the lower bit is the carry-in of the final add.
+  // the lower bit is the carry-in of the final 24-bit add. The carry to the
+  // top chunk is passed on in two parts, the bits that the two levels push
+  // above the chunk and the carry out of the add, so nothing follows the add.
   logic [F1_W-1:0] freq_1_level_sum;
   logic [  F1_W:0] freq_1_level_carry;
-  logic [  F1_W:0] freq_1_partial;
-  logic [  F1_W:0] freq_1_carry_in;
+  logic [F1_W-1:0] freq_1_carry_in;
   logic [F1_W-1:0] freq_1_majority;
-  logic [  F1_W:0] freq_1_word_sum;
-  logic [  F1_W:0] freq_1_word_carry;
+  logic [F1_W-1:0] freq_1_word_sum;
+  logic [F1_W-1:0] freq_1_word_carry;
+  logic            freq_1_add_carry;
 
   assign freq_1_level_sum = freq_1_q ^ step_1 ^ offset_1;
   assign freq_1_level_carry = {freq_1_q & step_1 | freq_1_q & offset_1 | step_1 & offset_1, 1'b0};
-  assign freq_1_partial = {1'b0, freq_1_level_sum};
-  assign freq_1_carry_in = (F1_W + 1)'({freq_carry_1_q[1], 1'b0});
-  assign freq_1_word_sum = freq_1_partial ^ freq_1_level_carry ^ freq_1_carry_in;
-  assign freq_1_majority = freq_1_partial[F1_W-1:0] & freq_1_level_carry[F1_W-1:0]
-      | freq_1_partial[F1_W-1:0] & freq_1_carry_in[F1_W-1:0]
-      | freq_1_level_carry[F1_W-1:0] & freq_1_carry_in[F1_W-1:0];
-  assign freq_1_word_carry = {freq_1_majority, 1'b0};
+  assign freq_1_carry_in = F1_W'({freq_carry_1_q[1], 1'b0});
+  assign freq_1_word_sum = freq_1_level_sum ^ freq_1_level_carry[F1_W-1:0] ^ freq_1_carry_in;
+  assign freq_1_majority = freq_1_level_sum & freq_1_level_carry[F1_W-1:0]
+      | freq_1_level_sum & freq_1_carry_in | freq_1_level_carry[F1_W-1:0] & freq_1_carry_in;
+  assign freq_1_word_carry = {freq_1_majority[F1_W-2:0], 1'b0};
 
-  mbt_frontend_prefix_add #(
-      .WIDTH(F1_W + 1)
-  ) u_freq_1_add (
+  mbt_frontend_prefix_add u_freq_1_add (
       .a_i    (freq_1_word_sum),
       .b_i    (freq_1_word_carry),
       .carry_i(freq_carry_1_q[0]),
-      .sum_o  (freq_1_sum[F1_W:0]),
-      .carry_o(freq_1_sum[F1_W+1])
+      .sum_o  (freq_1_sum),
+      .carry_o(freq_1_add_carry)
   );
+
+  logic [1:0] freq_1_level_out;
+
+  assign freq_1_level_out = 2'(freq_1_level_carry[F1_W]) + 2'(freq_1_majority[F1_W-1]);
 
   // The top chunk's add write and its rate step (0 or -1, the sign of the
   // rate) are known a clock ahead, so they are merged into one addend then.
@@ -301,7 +304,7 @@ module mbt_nco
   logic [F2_W-1:0] freq_2_carry_in;
   logic            unused_freq_2_carry;
 
-  assign freq_2_carry_in = F2_W'({freq_carry_2_q[1], 1'b0});
+  assign freq_2_carry_in = F2_W'(freq_carry_2_q);
   assign freq_2_word_sum = freq_2_q ^ addend_2_q ^ freq_2_carry_in;
   assign freq_2_word_carry = {
     freq_2_q[F2_W-2:0] & addend_2_q[F2_W-2:0]
@@ -313,19 +316,20 @@ module mbt_nco
   mbt_frontend_prefix_add u_freq_2_add (
       .a_i    (freq_2_word_sum),
       .b_i    (freq_2_word_carry),
-      .carry_i(freq_carry_2_q[0]),
+      .carry_i(freq_carry_2_add_q),
       .sum_o  (freq_2_sum),
       .carry_o(unused_freq_2_carry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freq_0_q       <= '0;
-      freq_1_q       <= '0;
-      freq_2_q       <= '0;
-      freq_carry_1_q <= '0;
-      freq_carry_2_q <= '0;
-      addend_2_q     <= '0;
+      freq_0_q           <= '0;
+      freq_1_q           <= '0;
+      freq_2_q           <= '0;
+      freq_carry_1_q     <= '0;
+      freq_carry_2_q     <= '0;
+      freq_carry_2_add_q <= 1'b0;
+      addend_2_q         <= '0;
     end else begin
       addend_2_q <= addend_2;
 
@@ -338,11 +342,13 @@ module mbt_nco
       end
 
       if (freq_write_pos_q[1] & freq_load_pos_q[1]) begin
-        freq_1_q       <= freq_value_1_q;
-        freq_carry_2_q <= '0;
+        freq_1_q           <= freq_value_1_q;
+        freq_carry_2_q     <= '0;
+        freq_carry_2_add_q <= 1'b0;
       end else begin
-        freq_1_q       <= freq_1_sum[F1_W-1:0];
-        freq_carry_2_q <= freq_1_sum[F1_W+:2];
+        freq_1_q           <= freq_1_sum[F1_W-1:0];
+        freq_carry_2_q     <= freq_1_level_out;
+        freq_carry_2_add_q <= freq_1_add_carry;
       end
 
       if (freq_write_pos_q[2] & freq_load_pos_q[2]) begin
@@ -394,7 +400,8 @@ module mbt_nco
   logic [PART_W-1:0] theta_part_2_carried;
   logic theta_carry_1;
 
-  assign theta_part_0 = (PART_W + 1)'(acc_1_q[PART_W-1:0]) + (PART_W + 1)'(phase_word_q[PART_W-1:0]);
+  assign theta_part_0 = (PART_W + 1)'(acc_1_q[PART_W-1:0])
+      + (PART_W + 1)'(phase_word_q[PART_W-1:0]);
   assign theta_part_1 = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])
       + (PART_W + 1)'(phase_word_q[PART_W+:PART_W]);
   assign theta_part_1_carried = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])

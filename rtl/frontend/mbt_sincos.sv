@@ -314,10 +314,12 @@ module mbt_sincos
 
   assign valid_o = valid_q[5];
 
-  `MBT_ASSERT(
-      first_quadrant_range_a,
-      valid_q[4] |-> !sine_first_q[SINE_W-1] && !cosine_first_q[SINE_W-1] && sine_first_q <= FIRST_MAX && cosine_first_q <= FIRST_MAX,
-      clk_i, rst_ni)
+  logic first_in_range;
+
+  assign first_in_range = !sine_first_q[SINE_W-1] && !cosine_first_q[SINE_W-1]
+      && sine_first_q <= FIRST_MAX && cosine_first_q <= FIRST_MAX;
+
+  `MBT_ASSERT(first_quadrant_range_a, valid_q[4] |-> first_in_range, clk_i, rst_ni)
   `MBT_ASSERT(angle_negated_a, valid_q[1] |-> angle_negated_q == -angle_q, clk_i, rst_ni)
 
 endmodule
