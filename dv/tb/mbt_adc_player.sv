@@ -28,9 +28,26 @@ module mbt_adc_player #(
 
   int unsigned gap_left = 0;
 
+  // Added carrier, generated sample by sample on top of the file
+  localparam real SAMPLE_RATE = 600.0e6;
+  localparam real FULL_SCALE = 8192.0;
+  localparam real TWO_PI = 6.283185307179586;
+  bit carrier_on = 1'b0;
+  real carrier_freq = 0.0;
+  real carrier_rate = 0.0;
+  real carrier_cycles = 0.0;
+  real carrier_amplitude[CHANNELS];
+  real carrier_phase[CHANNELS];
+  longint unsigned segment_samples = 0;
+  real segment_freq = 0.0;
+
   initial begin
     adc_valid_o = 1'b0;
     adc_data_o  = '0;
+    foreach (carrier_amplitude[c]) begin
+      carrier_amplitude[c] = 0.0;
+      carrier_phase[c] = 0.0;
+    end
   end
 
   // Each line holds one set as CHANNELS hex words, channel 0 first.
@@ -66,6 +83,37 @@ module mbt_adc_player #(
       $display("adc: %0d sample sets from %s", samples.size(), path);
     end
   endtask
+
+  // Carrier in Hz and Hz/s from the next sample on. The phase runs on
+  // without a step, and the frequency ramps from freq_hz at the rate given.
+  task automatic carrier(input real freq_hz, input real rate_hz_s);
+    segment_freq = freq_hz;
+    carrier_rate = rate_hz_s;
+    segment_samples = 0;
+    carrier_freq = freq_hz;
+    carrier_on = 1'b1;
+  endtask
+
+  // Amplitude of channel c in full scale and its phase in radians against channel 0
+  task automatic carrier_level(input int unsigned c, input real amplitude, input real phase = 0.0);
+    carrier_amplitude[c] = amplitude;
+    carrier_phase[c] = phase;
+  endtask
+
+  function automatic real current_freq();
+    return carrier_freq;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] add_carrier(input logic [WORD_W-1:0] word, input int c);
+    real value;
+    longint code;
+    code = longint'($signed(word)) >>> 2;
+    value = carrier_amplitude[c] * FULL_SCALE * $cos(TWO_PI * carrier_cycles + carrier_phase[c]);
+    code = code + longint'($rtoi(value + ((value < 0.0) ? -0.5 : 0.5)));
+    if (code > 8191) code = 8191;
+    if (code < -8192) code = -8192;
+    return WORD_W'(code << 2);
+  endfunction
 
   task automatic start(input bit wrap_around = 1'b1);
     wrap = wrap_around;
@@ -110,7 +158,18 @@ module mbt_adc_player #(
             999, 0
         ) < gap_per_mille)) begin
       adc_valid_o <= 1'b1;
-      adc_data_o  <= samples[position];
+      if (carrier_on) begin
+        sample_set_t set = samples[position];
+        for (int c = 0; c < CHANNELS; c++) set[c] = add_carrier(set[c], c);
+        adc_data_o <= set;
+        // frequency from the segment start, so a long ramp gathers no rounding
+        segment_samples++;
+        carrier_freq = segment_freq + carrier_rate * real'(segment_samples) / SAMPLE_RATE;
+        carrier_cycles = carrier_cycles + carrier_freq / SAMPLE_RATE;
+        carrier_cycles = carrier_cycles - $floor(carrier_cycles);
+      end else begin
+        adc_data_o <= samples[position];
+      end
       played      <= played + 1;
       if (position + 1 == samples.size()) begin
         position = 0;

@@ -6,6 +6,8 @@ import json
 import sys
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from mbt_model import records as record_model  # noqa: E402
@@ -373,6 +375,182 @@ def check_reset_flight(epochs):
     return failures
 
 
+def nco_port(marks, label):
+    """NCO frequency error in Hz against the ADC model's carrier, and rate in Hz/s."""
+    for _, words in marks.get("ncoport", []):
+        if words[0] == label:
+            freq, rate, carrier = int(words[1]), int(words[2]), float(words[3])
+            return freq / top.FREQ_UNITS_PER_HZ - carrier, rate / top.RATE_UNITS_PER_HZ_S
+    return None
+
+
+def track_readings(marks):
+    """(cycle, error Hz, NCO rate Hz/s, carrier rate Hz/s) at every logged update."""
+    rows = []
+    for cycle, words in marks.get("track", []):
+        freq, rate, carrier, carrier_rate = int(words[0]), int(words[1]), float(words[2]), float(words[3])
+        rows.append((cycle, freq / top.FREQ_UNITS_PER_HZ - carrier, rate / top.RATE_UNITS_PER_HZ_S,
+                     carrier_rate))
+    return rows
+
+
+def check_third_order(expected, marks):
+    """Rate and frequency of the NCO once the loop has settled after the rate step."""
+    failures = []
+    locked = [c for c, w in marks.get("ncoport", []) if w[0] == "lock_after_step"]
+    if not locked:
+        return ["no lock after the rate step"]
+    rows = [r for r in track_readings(marks) if r[0] > locked[0] + expected["settle_clocks"] // 2]
+    if len(rows) < 5:
+        return [f"{len(rows)} NCO readings after the settle"]
+    worst_rate = max(abs(r[2] - r[3]) for r in rows)
+    worst_freq = max(abs(r[1]) for r in rows)
+    print(f"{len(rows)} readings after the step: worst rate error {worst_rate:.1f} Hz/s, "
+          f"worst frequency error {worst_freq:.2f} Hz")
+    if worst_rate > expected["rate_tolerance_hz_s"]:
+        failures.append(f"NCO rate {worst_rate:.1f} Hz/s off the carrier's, "
+                        f"tolerance {expected['rate_tolerance_hz_s']:.0f}")
+    if worst_freq > expected["lock_freq_tolerance_hz"]:
+        failures.append(f"NCO {worst_freq:.2f} Hz off the carrier after the step")
+    return failures
+
+
+def check_ramp_limit(expected, marks):
+    """The NCO follows the carrier past the search edge while below FMAX."""
+    failures = []
+    locked = [c for c, w in marks.get("ncoport", []) if w[0] == "lock_first"]
+    limit = [c for c, w in marks.get("ncoport", []) if w[0] == "before_limit"]
+    if not locked or not limit:
+        return ["the ramp never reached the limit in lock"]
+    edge = expected["edge_mhz"] * 1e-3
+    rows = []
+    for cycle, words in marks.get("track", []):
+        if locked[0] + 10 * expected["update_clocks"] < cycle <= limit[0]:
+            rows.append((float(words[2]), int(words[0]) / top.FREQ_UNITS_PER_HZ - float(words[2])))
+    beyond = [r for r in rows if r[0] > edge + 100.0]
+    worst = max((abs(e) for _, e in rows), default=float("inf"))
+    print(f"{len(rows)} readings in lock, {len(beyond)} beyond the search edge, worst error {worst:.2f} Hz")
+    if len(beyond) < 5:
+        failures.append(f"only {len(beyond)} tracked readings beyond the search edge")
+    if worst > expected["track_tolerance_hz"]:
+        failures.append(f"NCO {worst:.2f} Hz off the ramp before the limit")
+    return failures
+
+
+def check_agc(expected, marks, epoch):
+    """Exact copy channel, crosspolar ratio and channel-0 power at the faded C/N0."""
+    failures = []
+    copy = expected["copy_channel"]
+    for r in meas_records(epoch):
+        rel = r["channels"].get(copy)
+        if rel is None or rel[0] != 0.0 or rel[1] != 0.0:
+            failures.append(f"record {r['sequence']}: copy of channel 0 reads {rel}")
+            break
+    settled = [c for c, _ in marks.get("settled", [])]
+    end = [c for c, _ in marks.get("end", [])]
+    if not settled or not end:
+        return failures + ["the test did not reach the settled measurement"]
+    used = [r for r in meas_records(epoch) if settled[0] < r["cycle"] < end[0]]
+    if len(used) < expected["meas_records_low"]:
+        failures.append(f"{len(used)} records after the AGC settled, expected {expected['meas_records_low']}")
+        if not used:
+            return failures
+    for r in used:
+        if r["sat"] or r["meas_sat"]:
+            failures.append(f"record {r['sequence']}: saturation {r['sat']:02x} {r['meas_sat']}")
+    ratio = np.mean([10 ** ((r["power"] - expected["low_power_db"]) / 10.0) for r in used])
+    print(f"channel 0: mean power {ratio:.3f} of the carrier's, model {expected['power_mean_ratio']:.3f} "
+          f"+/- {expected['power_mean_tolerance']:.3f}")
+    if abs(ratio - expected["power_mean_ratio"]) > expected["power_mean_tolerance"]:
+        failures.append(f"channel-0 power {ratio:.3f} of the carrier's, model "
+                        f"{expected['power_mean_ratio']:.3f} +/- {expected['power_mean_tolerance']:.3f}")
+    cross = np.mean([10 ** (-(r["channels"][1][0] - expected["cross_db"]) / 10.0) for r in used])
+    print(f"channel 1: mean inverse ratio {cross:.3f}, model {expected['power_mean_ratio']:.3f}")
+    if abs(cross - expected["power_mean_ratio"]) > expected["power_mean_tolerance"]:
+        failures.append(f"crosspolar ratio {cross:.3f} of the model's 30 dB, expected "
+                        f"{expected['power_mean_ratio']:.3f} +/- {expected['power_mean_tolerance']:.3f}")
+    phase = np.degrees(np.angle(np.mean([np.exp(1j * np.radians(r["channels"][1][1] - expected["cross_deg"]))
+                                         for r in used])))
+    print(f"channel 1: mean phase error {phase:+.2f} deg, tolerance {expected['phase_tolerance_deg']:.1f}")
+    if abs(phase) > expected["phase_tolerance_deg"]:
+        failures.append(f"crosspolar phase {phase:+.2f} deg off")
+    return failures
+
+
+def check_commit_records(expected, marks, epoch):
+    """Mask and set count of the two measurement records after each timed COMMIT."""
+    failures = []
+    records = meas_records(epoch)
+    for cycle, words in marks.get("commit", []):
+        wanted = expected["commit_outcomes"].get(words[0])
+        if wanted is None:
+            continue
+        later = [i for i, r in enumerate(records) if r["cycle"] > cycle]
+        if not later or later[0] == 0 or later[0] + 1 >= len(records):
+            failures.append(f"{words[0]}: no records around the commit")
+            continue
+        first = later[0]
+        for k, (mask, sets) in enumerate(wanted):
+            record, before = records[first + k], records[first + k - 1]
+            spacing = (record["last_index"] - before["last_index"]) & 0xFFFF
+            print(f"{words[0]} record {k}: active {record['active']:x}, {spacing} sets "
+                  f"(model {mask:x}, {sets})")
+            if record["active"] != mask or spacing != sets:
+                failures.append(f"{words[0]}: record {k} after the commit has active "
+                                f"{record['active']:x} and {spacing} sets, model {mask:x} and {sets}")
+    return failures
+
+
+def check_synth(test, expected, marks, epoch):
+    """Frequencies read at the NCO port against the carrier, and the stop rule."""
+    failures = []
+    for label in ("lock_first", "lock_again", "lock_after_search", "lock_after_step"):
+        reading = nco_port(marks, label)
+        if reading is None:
+            continue
+        print(f"NCO at {label}: {reading[0]:+.2f} Hz from the carrier, rate {reading[1]:+.1f} Hz/s")
+        if abs(reading[0]) > expected["lock_freq_tolerance_hz"]:
+            failures.append(f"NCO {reading[0]:+.2f} Hz from the carrier at {label}, "
+                            f"tolerance {expected['lock_freq_tolerance_hz']:.1f} Hz")
+    narrow = nco_port(marks, "narrow")
+    if narrow is not None:
+        print(f"narrow search from {narrow[0]:+.2f} Hz off the carrier, rate {narrow[1]:+.1f} Hz/s")
+        if abs(narrow[0]) > expected["hold_freq_tolerance_hz"]:
+            failures.append(f"narrow search starts {narrow[0]:+.2f} Hz off the held carrier")
+    drifted = nco_port(marks, "drifted")
+    if drifted is not None:
+        print(f"carrier {-drifted[0]:+.1f} Hz from the held NCO when it returns")
+        if abs(drifted[0]) < 1000.0:
+            failures.append(f"carrier only {-drifted[0]:+.1f} Hz from the held NCO, no drift beyond it")
+    if "rate_tolerance_hz_s" in expected:
+        failures += check_third_order(expected, marks)
+    if "track_tolerance_hz" in expected:
+        failures += check_ramp_limit(expected, marks)
+    if "copy_channel" in expected:
+        failures += check_agc(expected, marks, epoch)
+    stops = [c for c, _ in marks.get("stop", [])]
+    if stops:
+        idle = [r["cycle"] for r in epoch if not r["cut"] and r["type"] == EVENT and r["source"] == 1
+                and r["dst"] == 0 and r["cycle"] >= stops[0]]
+        if not idle:
+            failures.append("no transition record to IDLE after the stop")
+        else:
+            stop = idle[0]
+            early = [r for r in meas_records(epoch)
+                     if stop + 200 < r["cycle"] < stop + expected["dump_clocks"] - 1000]
+            late = [r for r in epoch if not r["cut"] and r["cycle"] > stop + 200
+                    and r["type"] == EVENT]
+            print(f"stop at {stop}, {len(meas_records(epoch))} measurement records in all")
+            if early:
+                failures.append(f"measurement record {early[0]['sequence']} "
+                                f"{early[0]['cycle'] - stop} clocks after the stop holds older samples")
+            if late:
+                failures.append(f"event record {late[0]['sequence']} after the stop")
+            if any(r["state"] != 0 for r in epoch if not r["cut"] and r["cycle"] > stop + 200):
+                failures.append("a record after the stop shows a state other than IDLE")
+    return failures
+
+
 def check_records(opts, out, epochs):
     failures = check_structure(epochs)
     marks = read_marks(out / "observed.txt")
@@ -384,6 +562,8 @@ def check_records(opts, out, epochs):
         wanted = [tuple(t) for t in expected["transitions"]]
         seen = transitions(epochs[0] if test == "stream_records" else epoch)
         print(f"transition records {seen}")
+        if expected.get("transitions_prefix"):
+            seen = seen[:len(wanted)]
         if seen != wanted:
             failures.append(f"transition records {seen}, model {wanted}")
     if "carrier_freq" in expected:
@@ -420,6 +600,10 @@ def check_records(opts, out, epochs):
                 failures.append(f"held NCO {error_hz:+.2f} Hz off")
             if abs(rate_hz_s) > expected["hold_rate_tolerance_hz_s"]:
                 failures.append(f"held rate {rate_hz_s:+.1f} Hz/s")
+    if "carrier_uhz" in expected:
+        failures += check_synth(test, expected, marks, epoch)
+    if "commit_outcomes" in expected:
+        failures += check_commit_records(expected, marks, epoch)
     if test == "rec_pps_time":
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":

@@ -148,6 +148,8 @@ module tb_top;
   `include "top_tests_reset.svh"
   `include "top_tests_main.svh"
   `include "top_tests_records.svh"
+  `include "top_tests_seq.svh"
+  `include "top_cover.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -187,6 +189,21 @@ module tb_top;
       "seq_enable_states":   test_seq_enable_states();
       "seq_commit_pll":      test_seq_commit_pll();
       "seq_holdover":        test_seq_holdover();
+      "seq_verify_timeout":  test_seq_verify_timeout();
+      "reset_first_commit":  test_reset_first_commit();
+      "reset_first_enable":  test_reset_first_enable();
+      "seq_reacquire":       test_seq_reacquire();
+      "seq_reacq_search":    test_seq_reacq_search();
+      "seq_enable_holdover": test_seq_enable_holdover();
+      "seq_enable_reacquire": test_seq_enable_reacquire();
+      "seq_drift_beyond":    test_seq_drift_beyond();
+      "seq_low_search":      test_seq_low_search();
+      "seq_third_order":     test_seq_third_order();
+      "seq_ramp_limit":      test_seq_ramp_limit();
+      "agc_headroom":        test_agc_headroom();
+      "seq_commit_update":   test_seq_commit_update();
+      "seq_commit_restart_update": test_seq_commit_restart_update();
+      "seq_commit_dump":     test_seq_commit_dump();
       default:               fail($sformatf("unknown test '%s'", test_name));
     endcase
 

@@ -161,7 +161,7 @@ GRID_HZ = FS / FILE_SAMPLES
 NOISE_SIGMA = 0.18  # of full scale, 4.5 sigma stays inside the ADC range
 AGC_TARGET = 31.0
 SUM_LOG2 = 6
-FLL_BN = 200.0
+FLL_BN = 500.0  # Bn T of 0.032 with 64-sample sums
 PLL_BN = 500.0
 FLL_CONV_HZ = 60.0
 # updates waited in lock before the NCO is read, about two PLL time constants
@@ -183,6 +183,8 @@ SCENARIOS = {
 
 
 def carrier_hz(scenario):
+    if "offset_hz" in scenario:
+        return IF_HZ + search_edge_hz(scenario.get("span", 2)) + scenario["offset_hz"]
     return IF_HZ + scenario["grid_steps"] * GRID_HZ
 
 
@@ -400,7 +402,29 @@ def record_settings(name, scenario):
         values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=HOLD_SUB_LOG2,
                                       INTERVAL_LOG2=HOLD_INTERVAL_LOG2, BW_DB=q88(bw))
         values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=64)
+        # intervals correct the estimates only after the lock dwell
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
     return values
+
+
+def held_rate_bound(pll_bn, cn0_dbhz, interval_s, alpha, beta, seed_rate_error=0.0):
+    """Held-rate error bound of the holdover page, in Hz/s.
+
+    |r_out - rho| <= |r1 - rho| + 4 (G sz / Ti + sr) + 0.0195, where sz is
+    the error of an interval's mean frequency for a PLL with this noise
+    bandwidth and G the largest |A^n[1,0]| of the tracker.
+    """
+    phase_rms = np.sqrt(pll_bn / 10 ** (cn0_dbhz / 10.0))
+    sz = np.sqrt(2.0) * phase_rms / (2.0 * np.pi * interval_s)
+    denominator = alpha * (4.0 - 2.0 * alpha - beta)
+    sr = sz * np.sqrt(2.0 * beta**2 / interval_s**2 / denominator)
+    a = np.array([[1.0 - alpha, 1.0 - alpha], [-beta, 1.0 - beta]])
+    power = np.eye(2)
+    largest = 0.0
+    for _ in range(2000):
+        largest = max(largest, abs(power[1, 0]))
+        power = a @ power
+    return abs(seed_rate_error) + 4.0 * (largest * sz / interval_s + sr) + 0.0195
 
 
 def expected_power_db(scenario):
@@ -463,7 +487,11 @@ def write_record_stimulus(name, seed, out):
         "lock_word_new": lock_word,
         "lock_thresh_new": lock_word & 0xFFFF,
         "hold_freq_tolerance_hz": 20.0,
-        "hold_rate_tolerance_hz_s": 500.0,
+        # the test's limit, or the holdover page's bound where that is tighter
+        "hold_rate_tolerance_hz_s": min(500.0, held_rate_bound(
+            PLL_BN, scenario["cn0"], (decim << HOLD_INTERVAL_LOG2) / FS, 2.0**-2, 2.0**-5)),
+        "hold_rate_bound_hz_s": held_rate_bound(
+            PLL_BN, scenario["cn0"], (decim << HOLD_INTERVAL_LOG2) / FS, 2.0**-2, 2.0**-5),
         "lock_clocks": 9_000_000,
     })
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
@@ -473,3 +501,326 @@ def write_record_stimulus(name, seed, out):
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
+
+
+# Sequencer scenarios
+#
+# Each one starts from the main-path settings and changes a few registers.
+# The expectations are written as integers to expect.txt for the testbench
+# and whole to expect.json for the checker.
+
+SEQ_SCENARIOS = {
+    "seq_verify_timeout": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "reset_first_commit": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "reset_first_enable": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    # fades at the ADC, with the carrier made by the ADC model
+    "seq_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                      "timeout": 2},
+    "seq_reacq_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 2},
+    "seq_enable_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                            "timeout": 8},
+    "seq_enable_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                             "timeout": 2},
+    "seq_drift_beyond": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 8},
+    "seq_low_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                       "timeout": 8, "dark": True},
+    # third-order loop on a 50 kHz/s ramp, which steps to 20 kHz/s in the handover
+    "seq_third_order": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                        "ramp_hz_s": 50e3, "third": True},
+    # 200 kHz/s ramp from 1.6 kHz below the edge of the wide search to FMAX,
+    # 0.4 kHz above it
+    "seq_ramp_limit": {"offset_hz": -1600.0, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                       "ramp_hz_s": 200e3, "third": True, "span": 0},
+    # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
+    # channel 3 20 dB below it
+    # COMMIT in the clock of a loop update, and of a measurement result
+    "seq_commit_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
+    "seq_commit_dump": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "quiet": True},
+    "agc_headroom": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                     "channels": [(-5.0, 150.0), (0.0, 0.0), (-20.0, -60.0)], "fades": [1, 0, 1, 1],
+                     "copy": 2, "low_cn0": 35.0},
+}
+
+SEQ_TRANSITIONS = {
+    # two visits that time out at once, two after 1,024 loop samples, then a line verified
+    "seq_verify_timeout": [(0, 1)] + [(1, 2), (2, 1)] * 2 + [(1, 2), (2, 3), (3, 0)],
+    # The fade starts just after a C/N0 result. The lock detector falls
+    # within a few updates, before the next result, so PLL returns to FLL
+    # and the loss of that result then moves it to HOLDOVER.
+    "seq_reacquire": _LOCK_PATH + [(4, 3), (3, 5), (5, 6), (6, 2), (2, 3), (3, 4)],
+    "seq_reacq_search": _LOCK_PATH + [(4, 3), (3, 5), (5, 6), (6, 1), (1, 2), (2, 3), (3, 4)],
+    "seq_enable_holdover": _LOCK_PATH + [(4, 3), (3, 5), (5, 0)],
+    "seq_enable_reacquire": _LOCK_PATH + [(4, 3), (3, 5), (5, 6), (6, 0)],
+    "seq_drift_beyond": _LOCK_PATH + [(4, 3), (3, 5), (5, 3), (3, 4)],
+    "seq_low_search": _LOCK_PATH,
+    "seq_third_order": _LOCK_PATH,
+    # ENABLE is cleared at the limit, in PLL or after a return to FLL
+    "seq_ramp_limit": _LOCK_PATH,
+    "agc_headroom": _LOCK_PATH,
+    "seq_commit_update": _LOCK_PATH + [(4, 0)],
+    "seq_commit_restart_update": _LOCK_PATH + [(4, 1), (1, 0)],
+    "seq_commit_dump": [],
+}
+
+# Clocks from a loop update to its write on the NCO status: steering and the
+# NCO's own latency (frontend page) with room to spare
+WRITE_CLOCKS = 20
+RESULT_LATENCY = 44
+PREFIX_ONLY = ("seq_ramp_limit",)
+
+THIRD_PLL_BN = 500.0
+THIRD_FLL_BN = 500.0
+RATE_STEP_HZ_S = 20e3
+RATE_STEP_UPDATES = 8
+NARROW_PLL_BN = 20.0
+NARROW_SUM_LOG2 = 10
+SEARCH_EDGE_MARGIN_HZ = 400.0
+CLAMP_MARGIN_HZ = 60.0
+
+
+def search_edge_hz(span_steps=0):
+    """Highest carrier offset that the wide search can place a window on."""
+    return (span_steps * STEP_BINS + INBAND_HI - WINDOW_HALF - 512 + 0.5) * BIN_HZ
+
+
+def loop_words(order, pll_bn, fll_bn, sum_log2):
+    """PLL and FLL coefficient words from the loop-design relations."""
+    from . import loop_design as ld
+    period = (1 << sum_log2) / LOOP_RATE
+    c1, c2, c3 = ld.pll_coefficients(ld.analog_wn(pll_bn, order), period, order)
+    cf1, cf2 = ld.fll_coefficients(ld.analog_wn(fll_bn, 2))
+    return {
+        "TRK_PLL_C1": ld.encode(c1, ld.FREQ_UNIT),
+        "TRK_PLL_C2": ld.encode(c2, ld.FREQ_UNIT),
+        "TRK_PLL_C3": ld.encode(c3, ld.RATE_UNIT) if order == 3 else 0,
+        "TRK_FLL_C1": ld.encode(cf1, ld.FREQ_UNIT),
+        "TRK_FLL_C2": ld.encode(cf2, ld.RATE_UNIT),
+    }
+
+# Holdover settings for fades within a top-level run: 1.024 ms C/N0
+# intervals, one interval to declare loss or recovery, and a lock dwell of
+# four updates so that intervals qualify soon after lock.
+HOLD_LOCK_DWELL = 4
+HOLD_REACQ_LIMIT = 2
+HOLD_NARROW_STEPS = 1
+DRIFT_RATE_HZ_S = 1.0e6
+DRIFT_CLOCKS = 600_000
+DARK_INTERVALS = 3
+
+
+def holdover_settings(values, timeout):
+    bw = 10.0 * np.log10(LOOP_RATE / 2 ** (HOLD_SUB_LOG2 + 1))
+    values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=HOLD_SUB_LOG2,
+                                  INTERVAL_LOG2=HOLD_INTERVAL_LOG2, BW_DB=q88(bw))
+    values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=timeout)
+    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
+    values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=HOLD_REACQ_LIMIT)
+    values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=HOLD_NARROW_STEPS)
+    return values
+
+
+def synth_expectations(scenario, expected):
+    """Carrier of the ADC model: channel 0, and channels 1 to 3 6 dB down."""
+    amplitude = scenario_amplitude(scenario)
+    levels = [(0.0, 0.0)] + list(scenario.get("channels", [(-6.0, 0.0)] * 3))
+    expected["carrier_uhz"] = int(round(carrier_hz(scenario) * 1e6))
+    expected["carrier_rate_mhz_s"] = int(round(scenario.get("ramp_hz_s", 0.0) * 1e3))
+    for c, (gain_db, phase_deg) in enumerate(levels):
+        expected[f"amp{c}_ppb"] = int(round(amplitude * 10 ** (gain_db / 20.0) * 1e9))
+        expected[f"phase{c}_urad"] = int(round(np.radians(phase_deg) * 1e6))
+    expected["start_level_ppm"] = 0 if scenario.get("dark") else 1_000_000
+    for c, flag in enumerate(scenario.get("fades", [1, 1, 1, 1])):
+        expected[f"fade{c}"] = flag
+
+
+def agc_expectations(scenario, expected):
+    """Statistics of the measurement records at the faded C/N0.
+
+    The sum of N loop samples holds the carrier at C/N0 T against the noise,
+    with T = N / f_loop, since the chain is flat over 1/T around DC. The mean
+    of the linear channel-0 power over M records is then (1 + 1/snr) times
+    the carrier's, with a variance of (2/snr + 1/snr^2) / M of it.
+    """
+    low = scenario["low_cn0"]
+    fade_db = scenario["cn0"] - low
+    dump = regs.BY_NAME["MEAS_DUMP"].reset
+    snr = 10 ** (low / 10.0) * dump / LOOP_RATE
+    records = 8
+    faded = dict(scenario)
+    faded["amplitude"] = scenario_amplitude(scenario) * 10 ** (-fade_db / 20.0)
+    expected.update({
+        "fade_level_ppm": int(round(1e6 * 10 ** (-fade_db / 20.0))),
+        "narrow_clocks": 2 * (1 << NARROW_SUM_LOG2) * int(FS / LOOP_RATE),
+        "agc_settle_clocks": 2 * dump * int(FS / LOOP_RATE),
+        "meas_clocks": (records + 1) * dump * int(FS / LOOP_RATE),
+        "meas_records_low": records,
+        "gain_rise_q88": int(round(256 * 4.0)),
+        "low_power_db": expected_power_db(faded),
+        "sum_snr": snr,
+        "power_mean_ratio": 1.0 + 1.0 / snr,
+        "power_mean_tolerance": 4.0 * np.sqrt((2.0 / snr + 1.0 / snr**2) / records),
+        "copy_channel": scenario["copy"],
+        "cross_db": scenario["channels"][0][0] + fade_db,
+        "cross_deg": scenario["channels"][0][1],
+        "phase_tolerance_deg": np.degrees(4.0 / np.sqrt(2.0 * snr * records)),
+    })
+
+
+def narrow_script(path):
+    """Live commit that narrows the PLL to 20 Hz with 1 ms sums and keeps lock declared."""
+    words = loop_words(2, NARROW_PLL_BN, FLL_BN, NARROW_SUM_LOG2)
+    lines = []
+    values = {
+        "TRK_SUM": regs.pack("TRK_SUM", FLL_SUM_LOG2=SUM_LOG2, PLL_SUM_LOG2=NARROW_SUM_LOG2,
+                             LOCK_AVG_SHIFT=3, FLL_AVG_SHIFT=4),
+        "TRK_PLL_C1": words["TRK_PLL_C1"],
+        "TRK_PLL_C2": words["TRK_PLL_C2"],
+        "TRK_LOCK": regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=0x8000),
+    }
+    for name, value in values.items():
+        lines.append(f"W {regs.addr(name):03x} {value & FULL:08x} f")
+    lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
+    lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
+    Path(path).write_text("\n".join(lines) + "\n", encoding="ascii")
+
+
+# Verification over four spectra outlasts a VERIFY_TIMEOUT of 1
+VERIFY_SPECTRA = 4
+
+
+def seq_settings(name, scenario):
+    values = main_settings(scenario)
+    if "timeout" in scenario:
+        values = holdover_settings(values, scenario["timeout"])
+    if scenario.get("third"):
+        values.update(loop_words(3, THIRD_PLL_BN, THIRD_FLL_BN, SUM_LOG2))
+        values["TRK_SUM"] = regs.pack("TRK_SUM", FLL_SUM_LOG2=SUM_LOG2, PLL_SUM_LOG2=SUM_LOG2,
+                                      PLL_THIRD_ORDER=1, LOCK_AVG_SHIFT=3, FLL_AVG_SHIFT=4)
+    if "span" in scenario:
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=scenario["span"], NARROW_STEPS=1)
+    if name == "seq_ramp_limit":
+        fmax = hz_to_freq(IF_HZ + search_edge_hz(0) + SEARCH_EDGE_MARGIN_HZ)
+        fmin = hz_to_freq(IF_HZ - 1e6)
+        values["FE_FMAX_LO"], values["FE_FMAX_HI"] = split64(fmax)
+        values["FE_FMIN_LO"], values["FE_FMIN_HI"] = split64(fmin)
+    if name == "seq_verify_timeout":
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=1,
+                                       N_VERIFY_M1=VERIFY_SPECTRA - 1)
+        values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=0)
+    return values
+
+
+def seq_expectations(name, scenario):
+    expected = expectations(scenario)
+    expected["lock_clocks"] = 9_000_000
+    if name in SEQ_TRANSITIONS:
+        expected["transitions"] = SEQ_TRANSITIONS[name]
+    if name == "seq_verify_timeout":
+        expected["seq_timeout_1"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=1)
+        expected["verify_spectra"] = VERIFY_SPECTRA
+        expected["seq_timeout_reset"] = regs.BY_NAME["SEQ_TIMEOUT"].reset
+    if name == "reset_first_commit":
+        expected["dec_cfg_legal"] = regs.pack("DEC_CFG", HB_COUNT=1, FIR_DECIM=2)
+        expected["hb_legal"] = 1
+    if scenario.get("synth"):
+        synth_expectations(scenario, expected)
+        interval = int(FS / LOOP_RATE) << HOLD_INTERVAL_LOG2
+        update = expected["update_clocks"]
+        dump = regs.BY_NAME["MEAS_DUMP"].reset * int(FS / LOOP_RATE)
+        expected.update({
+            "interval_clocks": interval,
+            # the lock dwell, then two whole intervals under it
+            "qualify_clocks": HOLD_LOCK_DWELL * update + 2 * interval,
+            "hold_clocks": (scenario.get("timeout", 8) + 3) * interval,
+            "reacq_clocks": (2 * HOLD_NARROW_STEPS + 1) * HOLD_REACQ_LIMIT * 1200 * 600,
+            "stop_watch_clocks": 200_000,
+            "reacq_stop_clocks": 300_000,
+            "drift_rate_hz_s": int(DRIFT_RATE_HZ_S),
+            "drift_clocks": DRIFT_CLOCKS,
+            "dark_clocks": DARK_INTERVALS * interval,
+            "dump_clocks": dump,
+            "hold_freq_tolerance_hz": 20.0,
+            "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+        })
+    if scenario.get("third"):
+        expected["step_updates"] = RATE_STEP_UPDATES
+        expected["step_rate_mhz_s"] = int(RATE_STEP_HZ_S * 1e3)
+        expected["settle_clocks"] = 20 * expected["update_clocks"]
+        expected["rate_tolerance_hz_s"] = 0.01 * RATE_STEP_HZ_S + 100.0
+    if name == "seq_ramp_limit":
+        fmax = hz_to_freq(IF_HZ + search_edge_hz(0) + SEARCH_EDGE_MARGIN_HZ)
+        expected["fmax_lo"], expected["fmax_hi"] = split64(fmax)
+        expected["fmax_mhz"] = int(round((IF_HZ + search_edge_hz(0) + SEARCH_EDGE_MARGIN_HZ) * 1e3))
+        expected["edge_mhz"] = int(round((IF_HZ + search_edge_hz(0)) * 1e3))
+        expected["clamp_margin_hz"] = int(CLAMP_MARGIN_HZ)
+        expected["track_tolerance_hz"] = 20.0
+        expected["transitions_prefix"] = True
+    if name == "agc_headroom":
+        agc_expectations(scenario, expected)
+    if name.startswith("seq_commit"):
+        dump = regs.BY_NAME["MEAS_DUMP"].reset
+        expected.update({
+            "write_clocks": WRITE_CLOCKS,
+            "set_clocks": int(FS / LOOP_RATE),
+            "dump_length": dump,
+            "result_latency": RESULT_LATENCY,
+            "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+            "commit_outcomes": {
+                # first record after the commit: mask, sets since the one
+                # before; then the record after it
+                "live_dump": [[0xF, dump], [0xF, 2 * dump]],
+                "restart_dump": [[0xF, 2 * dump], [0x3, dump]],
+                "restart_last": [[0x3, dump], [0xF, dump]],
+                "restart_early": [[0x5, 2 * dump], [0x5, dump]],
+            },
+        })
+    if name == "reset_first_enable":
+        # one spectrum of 1,024 loop samples and its transform, twice over
+        expected["first_event_clocks"] = 2 * (1024 * 600 + 20_000)
+    return expected
+
+
+def write_setup(path, values):
+    lines = [f"W {regs.addr(r):03x} {v & FULL:08x} f" for r, v in values.items()]
+    lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
+    lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
+    Path(path).write_text("\n".join(lines) + "\n", encoding="ascii")
+
+
+def write_expectations(out, expected):
+    out = Path(out)
+    with open(out / "expect.txt", "w", encoding="ascii") as handle:
+        for key, value in expected.items():
+            if isinstance(value, (int, np.integer)) and not isinstance(value, bool):
+                handle.write(f"{key} {int(value)}\n")
+    (out / "expect.json").write_text(json.dumps(expected, indent=1, default=float), encoding="ascii")
+
+
+def noise_file(path, scenario, seed):
+    """Noise alone on every channel, for a carrier that the ADC model adds."""
+    rng = signals.rng(seed)
+    sigma = scenario_sigma(scenario)
+    channels = [signals.gaussian_noise(FILE_SAMPLES, sigma, rng)]
+    for c in range(1, 4):
+        if scenario.get("copy") == c:
+            channels.append(channels[0])
+        else:
+            channels.append(signals.gaussian_noise(FILE_SAMPLES, NOISE_SIGMA, rng))
+    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    np.savetxt(path, words, fmt="%04x")
+
+
+def write_seq_stimulus(name, seed, out):
+    scenario = SEQ_SCENARIOS[name]
+    out = Path(out)
+    write_setup(out / "setup.txt", seq_settings(name, scenario))
+    if name == "agc_headroom":
+        narrow_script(out / "narrow.txt")
+    if scenario.get("synth"):
+        noise_file(out / "adc.txt", scenario, seed)
+    else:
+        adc_file(out / "adc.txt", scenario, seed)
+    write_expectations(out, seq_expectations(name, scenario))

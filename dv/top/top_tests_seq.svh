@@ -1,0 +1,743 @@
+// Sequencer waits, reacquisition, holdover exits and commit races
+
+// Visit monitor
+//
+// The state is taken at the output unit's seq_state_i, the input that the
+// transition records are built from. Every visit is logged with its length
+// in clocks, loop samples and tracking updates, and a loop sample in the
+// first clock of a visit is flagged, since it falls on the counter boundary.
+localparam int unsigned STATE_COUNT = 7;
+
+logic [2:0] visit_state = 3'd0;
+longint unsigned visit_start = 0;
+longint unsigned visit_samples = 0;
+longint unsigned visit_updates = 0;
+bit visit_first_sample = 1'b0;
+int unsigned visits[STATE_COUNT];
+int unsigned moves[STATE_COUNT][STATE_COUNT];
+
+// Last finished visit of each state
+longint unsigned last_visit_clocks[STATE_COUNT];
+longint unsigned last_visit_samples[STATE_COUNT];
+bit last_visit_first_sample[STATE_COUNT];
+
+initial begin
+  foreach (visits[i]) visits[i] = 0;
+  foreach (moves[i, j]) moves[i][j] = 0;
+end
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    visit_state <= 3'd0;
+    visit_start <= cycle;
+    visit_samples <= 0;
+    visit_updates <= 0;
+  end else if (cycle > 2) begin
+    logic [2:0] now;
+    now = u_dut.u_output.seq_state_i;
+    if (now != visit_state) begin
+      observe($sformatf("visit %0d %0d %0d %0d %0d %0d", visit_state, now, cycle - visit_start,
+                        visit_samples, visit_updates, visit_first_sample));
+      last_visit_clocks[visit_state] = cycle - visit_start;
+      last_visit_samples[visit_state] = visit_samples;
+      last_visit_first_sample[visit_state] = visit_first_sample;
+      if (now < STATE_COUNT) begin
+        visits[now]++;
+        moves[visit_state][now]++;
+      end
+      visit_state <= now;
+      visit_start <= cycle;
+      visit_samples <= longint'(u_dut.u_decim.set_o.valid);
+      visit_updates <= longint'(u_dut.u_track.sum_o.valid);
+      visit_first_sample <= u_dut.u_decim.set_o.valid;
+    end else begin
+      visit_samples <= visit_samples + longint'(u_dut.u_decim.set_o.valid);
+      visit_updates <= visit_updates + longint'(u_dut.u_track.sum_o.valid);
+    end
+  end
+end
+
+// Waits until the state has been entered count more times, or max_clocks
+task automatic wait_entries(input logic [2:0] state, input int unsigned count,
+                            input longint unsigned max_clocks, output bit reached);
+  int unsigned target = visits[state] + count;
+  longint unsigned deadline = cycle + max_clocks;
+  while (visits[state] < target && cycle < deadline) @(posedge clk);
+  reached = visits[state] >= target;
+  #(DRIVE_DELAY);
+endtask
+
+// Waits until the state has been left, or max_clocks
+task automatic wait_leave(input logic [2:0] state, input longint unsigned max_clocks,
+                          output bit left);
+  longint unsigned deadline = cycle + max_clocks;
+  @(posedge clk);
+  while (visit_state == state && cycle < deadline) @(posedge clk);
+  left = visit_state != state;
+  #(DRIVE_DELAY);
+endtask
+
+task automatic write_field_register(input string name, input string key);
+  reg_write(name, 32'(expected(key)));
+endtask
+
+// VERIFY wait
+//
+// Verification averages four spectra, more than 4,096 loop samples, so a
+// VERIFY_TIMEOUT of 0 or 1 ends every visit first. A timeout of 0 leaves on
+// the first clock and one of 1 after exactly 1,024 loop samples, both to a
+// new search. The reset timeout of 16 lets the line verify.
+task automatic check_verify_visits(input int unsigned timeout, input int unsigned count);
+  bit reached;
+  longint unsigned wanted;
+
+  for (int i = 0; i < count; i++) begin
+    wait_entries(3'd2, 1, expected("lock_clocks"), reached);
+    check(reached, $sformatf("no VERIFY visit %0d with timeout %0d", i, timeout));
+    if (!reached) return;
+    wait_leave(3'd2, 2 * 1024 * 600 * (timeout + 1) + 100_000, reached);
+    check(reached && visit_state == 3'd1, $sformatf(
+          "VERIFY with timeout %0d left for %s", timeout, state_name(visit_state)));
+    wanted = 1024 * timeout + longint'(last_visit_first_sample[2]);
+    check(last_visit_samples[2] == wanted, $sformatf(
+          "VERIFY with timeout %0d lasted %0d loop samples (%0d clocks), expected %0d",
+          timeout, last_visit_samples[2], last_visit_clocks[2], wanted));
+    if (timeout == 0)
+      check(last_visit_clocks[2] <= 3, $sformatf(
+            "VERIFY with timeout 0 lasted %0d clocks", last_visit_clocks[2]));
+  end
+endtask
+
+// A failed wait makes the rest of a test meaningless, so it ends there
+task automatic test_seq_verify_timeout();
+  bit reached;
+
+  start_carrier();
+  reg_write("CONTROL", 32'h1);
+  check_verify_visits(0, 1);
+  if (errors != 0) return;
+
+  // live commit while SEARCH runs its next spectrum
+  write_field_register("SEQ_TIMEOUT", "seq_timeout_1");
+  reg_write("COMMIT", 32'h1);
+  observe("timeout 1");
+  check_verify_visits(1, 1);
+  if (errors != 0) return;
+
+  write_field_register("SEQ_TIMEOUT", "seq_timeout_reset");
+  reg_write("COMMIT", 32'h1);
+  observe("timeout 16");
+  wait_entries(3'd3, 1, expected("lock_clocks"), reached);
+  check(reached, $sformatf("no FLL with the reset VERIFY timeout, in %s", state_name(visit_state)));
+  check(last_visit_samples[2] > 1024 * (expected("verify_spectra") - 1), $sformatf(
+        "verification took %0d loop samples, fewer than its spectra", last_visit_samples[2]));
+  reg_write("CONTROL", 32'h0);
+  repeat (200) @(posedge clk);
+  check(visit_state == 3'd0, "no IDLE after ENABLE cleared");
+endtask
+
+// First accesses after reset
+//
+// The reset set passes every commit check, so a COMMIT or a SHADOW_CHECK
+// read as the first access after the release sees a legal set. The checks
+// take two clocks after a write, so a COMMIT straight after a shadow write is
+// judged on the new value.
+task automatic first_commit_case(input int unsigned kind);
+  logic [31:0] data;
+  logic slverr;
+
+  u_apb.at_edge();
+  case (kind)
+    0: begin
+      u_apb.transfer(1'b1, addr_of("COMMIT"), 32'h1, 4'hF, data, slverr);
+      check_first_end();
+      check(slverr == 1'b0, "COMMIT of the reset set as the first access was refused");
+    end
+    1: begin
+      u_apb.transfer(1'b0, addr_of("SHADOW_CHECK"), '0, '0, data, slverr);
+      check_first_end();
+      check(slverr == 1'b0 && data == 32'h0, $sformatf(
+            "SHADOW_CHECK %08h err %0b as the first access", data, slverr));
+    end
+    default: begin
+      u_apb.transfer(1'b1, addr_of("DEC_CFG"), 32'(expected("dec_cfg_legal")), 4'hF, data, slverr);
+      check_first_end();
+      u_apb.transfer(1'b1, addr_of("COMMIT"), 32'h3, 4'hF, data, slverr);
+      check(slverr == 1'b0, "COMMIT straight after a legal DEC_CFG write was refused");
+      repeat (4) @(posedge clk);
+      #(DRIVE_DELAY);
+      check(active_field("hb_count", 0) == 64'(expected("hb_legal")), $sformatf(
+            "active HB_COUNT %0d after the commit", active_field("hb_count", 0)));
+    end
+  endcase
+  reg_expect("FLAGS", 32'h0, 32'h1 << 10);
+  reg_expect("SHADOW_CHECK", 32'h0);
+endtask
+
+task automatic test_reset_first_commit();
+  load_expectations(path("expect.txt"));
+  start_quiet_samples();
+  repeat (10) @(posedge clk);
+  release_reset();
+  first_commit_case(0);
+  reset_block(3);
+  first_commit_case(1);
+  reset_block(1);
+  first_commit_case(2);
+  reset_block(7);
+  first_commit_case(0);
+endtask
+
+// ENABLE as the first access after reset, with a carrier at the ADC and the
+// reset set. Its candidate threshold of zero makes the first spectrum end in
+// an acquisition event.
+task automatic test_reset_first_enable();
+  logic [31:0] data;
+  logic slverr;
+  bit reached;
+
+  load_expectations(path("expect.txt"));
+  u_adc.load(path("adc.txt"));
+  u_adc.start(1'b1);
+  repeat (10) @(posedge clk);
+  release_reset();
+  u_apb.at_edge();
+  u_apb.transfer(1'b1, addr_of("CONTROL"), 32'h1, 4'hF, data, slverr);
+  check_first_end();
+  check(slverr == 1'b0, "ENABLE as the first access returned an error");
+  reg_expect("STATUS", 32'h0000_0011, 32'h0000_0037);
+  wait_leave(3'd1, expected("first_event_clocks"), reached);
+  check(reached, "SEARCH made no candidate on the first spectra after an ENABLE at reset");
+  reg_read("ACQ_PEAK", data);
+  observe($sformatf("acq_peak %08h", data));
+  check(data[14:12] != 3'd0, "no acquisition event after an ENABLE at reset");
+  reg_write("CONTROL", 32'h0);
+  repeat (200) @(posedge clk);
+endtask
+
+// Carrier made by the ADC model on top of a noise file, so that it can fade,
+// step and ramp for as long as a test runs
+localparam real MICRO = 1.0e-6;
+localparam real NANO = 1.0e-9;
+
+real carrier_base_hz = 0.0;
+
+// Channels without their fade flag keep their level
+task automatic set_carrier_levels(input real scale);
+  for (int c = 0; c < 4; c++)
+    u_adc.carrier_level(c, (expected($sformatf("fade%0d", c)) != 0 ? scale : 1.0) *
+                        real'(expected($sformatf("amp%0d_ppb", c))) * NANO,
+                        real'(expected($sformatf("phase%0d_urad", c))) * MICRO);
+endtask
+
+task automatic start_synth_carrier();
+  load_expectations(path("expect.txt"));
+  u_adc.load(path("adc.txt"));
+  carrier_base_hz = real'(expected("carrier_uhz")) * MICRO;
+  set_carrier_levels(real'(expected("start_level_ppm")) * MICRO);
+  u_adc.carrier(carrier_base_hz, real'(expected("carrier_rate_mhz_s")) * 1.0e-3);
+  u_adc.start(1'b1);
+  repeat (10) @(posedge clk);
+  release_reset();
+  run_script(path("setup.txt"));
+endtask
+
+task automatic log_nco_port(input string label);
+  observe($sformatf("ncoport %s %0d %0d %0.6f", label, $signed(u_dut.u_frontend.nco_status_o.freq),
+                    $signed(u_dut.u_frontend.nco_status_o.rate), u_adc.current_freq()));
+endtask
+
+task automatic lock_or_fail(input string when);
+  bit locked;
+  wait_lock(expected("lock_clocks"), locked);
+  check(locked, $sformatf("no steady PLL lock %s, last state %s", when, state_name(last_state)));
+  log_nco_port({"lock_", when});
+endtask
+
+// Waits for C/N0 intervals after the lock dwell, so that the holdover
+// tracker has qualified intervals, then fades right after a C/N0 result.
+task automatic fade_after_lock();
+  repeat (expected("qualify_clocks")) @(posedge clk);
+  @(posedge u_dut.u_cn0.cn0_o.valid);
+  #(DRIVE_DELAY);
+  set_carrier_levels(0.0);
+  observe("fade");
+  log_nco_port("fade");
+endtask
+
+task automatic wait_state_entry(input logic [2:0] state, input string key, output bit reached);
+  wait_entries(state, 1, expected(key), reached);
+  check(reached, $sformatf("no %s within %0d clocks, in %s", state_name(state), expected(key),
+                           state_name(visit_state)));
+endtask
+
+// Fade past the holdover timeout. The narrow search starts from the held
+// frequency and finds the carrier, which comes back as REACQUIRE begins.
+task automatic test_seq_reacquire();
+  bit reached;
+  logic [31:0] data;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  fade_after_lock();
+  wait_state_entry(3'd5, "hold_clocks", reached);
+  if (!reached) return;
+  wait_state_entry(3'd6, "hold_clocks", reached);
+  if (!reached) return;
+  log_nco_port("narrow");
+  set_carrier_levels(1.0);
+  observe("return");
+  reg_read("HOLD_STATUS", data);
+  check(data[15:8] == 8'd0, $sformatf("REACQ_FAILED %0d at the narrow start", data[15:8]));
+  wait_state_entry(3'd2, "reacq_clocks", reached);
+  lock_or_fail("again");
+endtask
+
+// Fade past the holdover timeout with the carrier still absent through
+// REACQ_LIMIT narrow sweeps, then SEARCH, where the carrier comes back.
+task automatic test_seq_reacq_search();
+  bit reached;
+  logic [31:0] data;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  fade_after_lock();
+  wait_state_entry(3'd6, "hold_clocks", reached);
+  if (!reached) return;
+  log_nco_port("narrow");
+  wait_state_entry(3'd1, "reacq_clocks", reached);
+  if (!reached) return;
+  reg_read("HOLD_STATUS", data);
+  observe($sformatf("hold_status %08h", data));
+  set_carrier_levels(1.0);
+  observe("return");
+  lock_or_fail("again");
+endtask
+
+// ENABLE cleared in HOLDOVER before its NCO load, and in REACQUIRE
+task automatic check_stop(input string where);
+  logic signed [63:0] freq;
+  logic signed [63:0] later;
+  logic signed [31:0] rate;
+  int unsigned writes = 0;
+  logic [63:0] held;
+
+  reg_write("CONTROL", 32'h0);
+  observe($sformatf("stop %s", where));
+  repeat (2) @(posedge clk);
+  #(DRIVE_DELAY);
+  check(visit_state == 3'd0 && cycle - visit_start <= 4, $sformatf(
+        "ENABLE cleared in %s: state %s after 2 clocks", where, state_name(visit_state)));
+  repeat (10) @(posedge clk);
+  held = u_dut.u_frontend.nco_status_o.freq;
+  check(u_dut.u_frontend.nco_status_o.rate == '0, $sformatf(
+        "NCO rate %0d after ENABLE cleared in %s", $signed(u_dut.u_frontend.nco_status_o.rate), where));
+  // no write of any unit reaches the NCO from here on
+  for (int i = 0; i < expected("stop_watch_clocks"); i++) begin
+    @(posedge clk);
+    if (u_dut.u_frontend.nco_status_o.freq != held) writes++;
+  end
+  check(writes == 0, $sformatf("NCO moved in %0d clocks after ENABLE cleared in %s", writes, where));
+  read_nco(freq, rate);
+  check(rate == 0 && freq == $signed(held), $sformatf(
+        "NCO %0d rate %0d after ENABLE cleared in %s, held %0d", freq, rate, where, $signed(held)));
+  reg_expect("STATUS", 32'h0, 32'h0000_3037);
+endtask
+
+task automatic test_seq_enable_holdover();
+  bit reached;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  fade_after_lock();
+  wait_state_entry(3'd5, "hold_clocks", reached);
+  if (!reached) return;
+  check(!u_dut.u_holdover.status_o.loaded, "holdover load already written at the HOLDOVER entry");
+  check_stop("HOLDOVER");
+endtask
+
+task automatic test_seq_enable_reacquire();
+  bit reached;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  fade_after_lock();
+  wait_state_entry(3'd6, "hold_clocks", reached);
+  if (!reached) return;
+  repeat (expected("reacq_stop_clocks")) @(posedge clk);
+  #(DRIVE_DELAY);
+  check(visit_state == 3'd6, $sformatf("left REACQUIRE for %s before the stop", state_name(visit_state)));
+  check_stop("REACQUIRE");
+endtask
+
+// The carrier drifts during the fade and comes back away from the held
+// frequency, inside the C/N0 estimator's reach. Recovery is declared, the
+// FLL pulls in from the held frequency and the PLL locks on the new one.
+task automatic test_seq_drift_beyond();
+  bit reached;
+  real drift_rate;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  fade_after_lock();
+  drift_rate = real'(expected("drift_rate_hz_s"));
+  u_adc.carrier(u_adc.current_freq(), drift_rate);
+  wait_state_entry(3'd5, "hold_clocks", reached);
+  if (!reached) return;
+  while (cycle - visit_start < longint'(expected("drift_clocks"))) @(posedge clk);
+  u_adc.carrier(u_adc.current_freq(), 0.0);
+  log_nco_port("drifted");
+  set_carrier_levels(1.0);
+  observe("return");
+  wait_state_entry(3'd3, "hold_clocks", reached);
+  lock_or_fail("again");
+endtask
+
+// A long search with no carrier, whose C/N0 intervals are all below the loss
+// threshold, then the carrier. Loss counts only with a loop or the holdover
+// unit on the NCO, so the verified line goes through FLL to PLL.
+task automatic test_seq_low_search();
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  repeat (expected("dark_clocks")) @(posedge clk);
+  #(DRIVE_DELAY);
+  check(visit_state == 3'd1, $sformatf("in %s during the search without a carrier",
+                                       state_name(visit_state)));
+  set_carrier_levels(1.0);
+  observe("return");
+  lock_or_fail("after_search");
+endtask
+
+// NCO against the ADC model's carrier at every tracking update, while on.
+// The NCO status trails the write by a few clocks, which at the rates used
+// here moves the carrier by far less than a hertz.
+bit track_log_on = 1'b0;
+longint unsigned track_log_count = 0;
+always @(posedge clk) begin
+  if (track_log_on && u_dut.u_track.sum_o.valid) begin
+    track_log_count <= track_log_count + 1;
+    observe($sformatf("track %0d %0d %0.6f %0.3f", $signed(u_dut.u_frontend.nco_status_o.freq),
+                      $signed(u_dut.u_frontend.nco_status_o.rate), u_adc.current_freq(),
+                      u_adc.carrier_rate));
+  end
+end
+
+// The NCO never passes the upper tracking limit, and the flag of a clamp
+// comes only with the carrier at the limit
+logic signed [63:0] upper_limit = '0;
+bit limit_watch = 1'b0;
+int unsigned above_limit = 0;
+always @(posedge clk) begin
+  if (limit_watch && $signed(u_dut.u_frontend.nco_status_o.freq) > upper_limit) above_limit++;
+end
+
+task automatic third_order_lock(input string when);
+  bit locked;
+  track_log_on = 1'b1;
+  wait_lock(expected("lock_clocks"), locked);
+  check(locked, $sformatf("no steady PLL lock %s, last state %s", when, state_name(last_state)));
+  log_nco_port({"lock_", when});
+endtask
+
+// Third-order loop on a Doppler ramp, with a rate step a few updates into
+// the handover
+task automatic test_seq_third_order();
+  bit reached;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  wait_state_entry(3'd4, "lock_clocks", reached);
+  if (!reached) return;
+  track_log_on = 1'b1;
+  repeat (expected("step_updates") * expected("update_clocks")) @(posedge clk);
+  u_adc.carrier(u_adc.current_freq(), real'(expected("step_rate_mhz_s")) * 1.0e-3);
+  observe("rate step");
+  check(visit_state == 3'd4 && !u_dut.u_track.status_o.handover_done,
+        "rate step outside the handover");
+  third_order_lock("after_step");
+  repeat (expected("settle_clocks")) @(posedge clk);
+  log_nco_port("settled");
+  reg_expect("FLAGS", 32'h0, 32'h1 << 11);
+endtask
+
+// A Doppler ramp that carries the tracked carrier past the edge of the wide
+// search, which does not limit tracking, and on to FMAX, where the NCO stops
+task automatic test_seq_ramp_limit();
+  logic [31:0] data;
+  real fmax_hz;
+  real edge_hz;
+
+  start_synth_carrier();
+  upper_limit = {32'(expected("fmax_hi")), 32'(expected("fmax_lo"))};
+  fmax_hz = real'(expected("fmax_mhz")) * 1.0e-3;
+  edge_hz = real'(expected("edge_mhz")) * 1.0e-3;
+  limit_watch = 1'b1;
+  reg_write("CONTROL", 32'h1);
+  third_order_lock("first");
+  if (errors != 0) return;
+  check(u_adc.current_freq() < edge_hz, "the carrier crossed the search edge before lock");
+
+  // tracked over the edge, no clamp before the limit
+  while (u_adc.current_freq() < fmax_hz - real'(expected("clamp_margin_hz")) && cycle < watchdog - 100)
+    @(posedge clk);
+  #(DRIVE_DELAY);
+  log_nco_port("before_limit");
+  reg_read("FLAGS", data);
+  check(!data[9], "CLAMP_HIT set before the carrier reached FMAX");
+  read_status(last_state);
+  check(last_state == 3'd4 && last_status[10], $sformatf(
+        "lock lost before the limit, in %s", state_name(last_state)));
+
+  // past the limit
+  while (u_adc.current_freq() < fmax_hz + real'(expected("clamp_margin_hz")) && cycle < watchdog - 100)
+    @(posedge clk);
+  #(DRIVE_DELAY);
+  log_nco_port("past_limit");
+  reg_read("FLAGS", data);
+  check(data[9], "no CLAMP_HIT with the carrier past FMAX");
+  check($signed(u_dut.u_frontend.nco_status_o.freq) == upper_limit, $sformatf(
+        "NCO %0d past the limit, expected FMAX %0d", $signed(u_dut.u_frontend.nco_status_o.freq),
+        upper_limit));
+  check(above_limit == 0, $sformatf("NCO above FMAX in %0d clocks", above_limit));
+  track_log_on = 1'b0;
+  reg_write("CONTROL", 32'h0);
+endtask
+
+// A 35 dB-Hz carrier in noise at 1 MSPS with a crosspolar channel 30 dB
+// above it. The loop locks at 70 dB-Hz, narrows, and then the copolar
+// channels fade by 35 dB, so that the AGC gain climbs with every channel
+// in view. Channel 2 is a sample-exact copy of channel 0, so its ratio must
+// read 0 dB and 0 degrees whatever the gain does.
+task automatic test_agc_headroom();
+  logic [31:0] gain_start;
+  logic [31:0] gain_end;
+  logic [31:0] data;
+
+  start_synth_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  run_script(path("narrow.txt"));
+  observe("narrow");
+  repeat (expected("narrow_clocks")) @(posedge clk);
+  reg_read("AGC_STATUS", gain_start);
+  set_carrier_levels(real'(expected("fade_level_ppm")) * MICRO);
+  observe("fade");
+  repeat (expected("agc_settle_clocks")) @(posedge clk);
+  #(DRIVE_DELAY);
+  reg_read("AGC_STATUS", gain_end);
+  observe($sformatf("agc_gain %0d %0d", $signed(gain_start[15:0]), $signed(gain_end[15:0])));
+  check($signed(gain_end[15:0]) - $signed(gain_start[15:0]) >= expected("gain_rise_q88"), $sformatf(
+        "AGC gain %0d to %0d (Q8.8), expected a rise of at least %0d", $signed(gain_start[15:0]),
+        $signed(gain_end[15:0]), expected("gain_rise_q88")));
+  reg_write("FLAGS", 32'hFF);
+  observe("settled");
+  repeat (expected("meas_clocks")) @(posedge clk);
+  #(DRIVE_DELAY);
+  reg_read("FLAGS", data);
+  check(data[7:0] == 8'h0, $sformatf("saturation flags %02h after the AGC settled", data[7:0]));
+  read_status(last_state);
+  check(last_state == 3'd4, $sformatf("left PLL at 35 dB-Hz, in %s", state_name(last_state)));
+  observe("end");
+endtask
+
+// COMMIT races
+//
+// The APB master starts a setup phase in the clock after the call, so a call
+// two edges before a clock makes that clock the access clock. Both the loop
+// updates and the measurement results come at fixed spacings with valid high
+// all the time, so the clock of the next one is known from the last one.
+// Clocks are counted as the value of cycle after their closing edge.
+task automatic commit_at(input longint unsigned target, input logic [31:0] value,
+                         input string label);
+  logic [31:0] data;
+  logic slverr;
+
+  if (cycle + 2 > target) begin
+    fail($sformatf("%s: planned access clock %0d already passed at %0d", label, target, cycle));
+    return;
+  end
+  while (cycle + 2 < target) begin
+    @(posedge clk);
+    #(DRIVE_DELAY);
+  end
+  u_apb.at_edge();
+  fork
+    u_apb.transfer(1'b1, addr_of("COMMIT"), value, 4'hF, data, slverr);
+    begin
+      do @(posedge clk); while (cycle + 1 != target);
+      check(psel && penable && !pready, $sformatf("%s: no access clock at %0d", label, target));
+      observe($sformatf("commit %s", label));
+    end
+  join
+  check(slverr == 1'b0, $sformatf("%s: COMMIT refused", label));
+endtask
+
+// Returns at the closing edge of the clock that had the event, with that
+// clock's number
+task automatic wait_update(output longint unsigned when);
+  do @(posedge clk); while (!u_dut.u_track.sum_o.valid);
+  when = cycle + 1;
+endtask
+
+task automatic wait_result(output longint unsigned when);
+  do @(posedge clk); while (!u_dut.u_meas.result_o.valid);
+  when = cycle + 1;
+endtask
+
+// Event in the clock numbered target, sampled at its closing edge
+task automatic event_at(input longint unsigned target, input bit update, output bit seen,
+                        output logic [63:0] nco);
+  do @(posedge clk); while (cycle + 1 != target);
+  seen = update ? u_dut.u_track.sum_o.valid : u_dut.u_meas.result_o.valid;
+  nco = u_dut.u_frontend.nco_status_o.freq;
+endtask
+
+// NCO frequency a few clocks after an update, once its write has reached
+// the NCO status
+task automatic nco_after(input longint unsigned update, output logic [63:0] freq);
+  do @(posedge clk); while (cycle + 1 != update + expected("write_clocks"));
+  freq = u_dut.u_frontend.nco_status_o.freq;
+endtask
+
+// Live COMMIT in the clock of a loop update. The commit zeroes both PLL
+// gains. The update of that clock keeps the old set and its write passes,
+// the next update is the first with the new set and writes the frequency
+// state alone, and every later one writes the same value again.
+task automatic test_seq_commit_update();
+  logic [63:0] previous;
+  logic [63:0] freq[4];
+  longint unsigned update;
+  bit on_update;
+
+  start_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  reg_write("TRK_PLL_C1", 32'h0);
+  reg_write("TRK_PLL_C2", 32'h0);
+  wait_update(update);
+  update += expected("update_clocks");
+  fork
+    commit_at(update, 32'h1, "live_update");
+    event_at(update, 1'b1, on_update, previous);
+  join
+  check(on_update, "the planned update did not come in the access clock");
+  nco_after(update, freq[0]);
+  for (int i = 1; i < 4; i++) begin
+    wait_update(update);
+    nco_after(update, freq[i]);
+  end
+  observe($sformatf("update_writes %0d %0d %0d %0d %0d", previous, freq[0], freq[1], freq[2],
+                    freq[3]));
+  check(freq[0] != previous, "the update in the COMMIT access clock did not write the NCO");
+  check(freq[1] != freq[0], "the update in the COMMIT access clock already used the new gains");
+  check(freq[2] == freq[1] && freq[3] == freq[1], $sformatf(
+        "updates after the boundary still move the NCO: %0d %0d %0d", freq[1], freq[2], freq[3]));
+  reg_write("CONTROL", 32'h0);
+endtask
+
+// Restart COMMIT in the clock of a loop update: the update's write passes,
+// then the new search loads the nominal frequency.
+task automatic test_seq_commit_restart_update();
+  logic [63:0] previous;
+  logic [63:0] written = '0;
+  bit loop_write = 1'b0;
+  logic signed [63:0] freq;
+  logic signed [31:0] rate;
+  longint unsigned update;
+  bit on_update;
+  bit reached;
+
+  start_carrier();
+  reg_write("CONTROL", 32'h1);
+  lock_or_fail("first");
+  if (errors != 0) return;
+  wait_update(update);
+  update += expected("update_clocks");
+  fork
+    commit_at(update, 32'h3, "restart_update");
+    event_at(update, 1'b1, on_update, previous);
+  join
+  // the loop's write, then the search's load of the nominal frequency
+  do begin
+    @(posedge clk);
+    if (u_dut.u_frontend.nco_status_o.freq != previous &&
+        $signed(u_dut.u_frontend.nco_status_o.freq) != expected("nominal"))
+    begin
+      written = u_dut.u_frontend.nco_status_o.freq;
+      loop_write = 1'b1;
+    end
+  end while (cycle + 1 < update + 4 * expected("write_clocks"));
+  observe($sformatf("update_writes %0d %0d", previous, written));
+  check(on_update, "the planned update did not come in the access clock");
+  check(loop_write, "the loop write in the restart COMMIT access clock was dropped");
+  wait_state_entry(3'd1, "write_clocks", reached);
+  repeat (200) @(posedge clk);
+  read_nco(freq, rate);
+  check(freq == expected("nominal") && rate == expected("search_rate"), $sformatf(
+        "NCO %0d rate %0d after the restart, expected the nominal %0d", freq, rate,
+        expected("nominal")));
+  reg_write("CONTROL", 32'h0);
+endtask
+
+// COMMIT in the clock of a measurement result, and a restart COMMIT whose
+// flush comes right after, or in the clock of, the last set of an interval.
+// check.py reads the masks and set indices of the records around each.
+task automatic test_seq_commit_dump();
+  longint unsigned dump_clocks;
+  longint unsigned result;
+  longint unsigned target;
+  bit seen;
+  logic [63:0] unused_nco;
+
+  start_after_reset();
+  load_expectations(path("expect.txt"));
+  dump_clocks = expected("set_clocks") * expected("dump_length");
+  repeat (3) wait_result(result);
+
+  // live DUMP_LENGTH change in the clock of a result
+  reg_write("MEAS_DUMP", 32'(2 * expected("dump_length")));
+  wait_result(result);
+  target = result + dump_clocks;
+  fork
+    commit_at(target, 32'h1, "live_dump");
+    event_at(target, 1'b0, seen, unused_nco);
+  join
+  check(seen, "no result in the live COMMIT access clock");
+
+  // restart with a new mask and the old length in the clock of a result
+  reg_write("MEAS_ACTIVE", 32'h3);
+  reg_write("MEAS_DUMP", 32'(expected("dump_length")));
+  target += 2 * dump_clocks;
+  fork
+    commit_at(target, 32'h1, "restart_dump");
+    event_at(target, 1'b0, seen, unused_nco);
+  join
+  check(seen, "no result in the restart COMMIT access clock");
+
+  // restart whose flush comes in the clock after the last set
+  reg_write("MEAS_ACTIVE", 32'hF);
+  target += dump_clocks - expected("result_latency");
+  commit_at(target, 32'h1, "restart_last");
+  wait_result(result);
+  check(result == target + expected("result_latency"), $sformatf(
+        "result at %0d, %0d clocks after the last set", result, result - target));
+
+  // and one clock earlier, in the clock of the last set, which is then dropped
+  reg_write("MEAS_ACTIVE", 32'h5);
+  target = result + dump_clocks - expected("result_latency") - 1;
+  commit_at(target, 32'h1, "restart_early");
+  repeat (3) wait_result(result);
+  observe("end");
+endtask
