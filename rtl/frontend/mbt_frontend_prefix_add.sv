@@ -1,8 +1,8 @@
 // Parallel-prefix (Kogge-Stone) adder for the full-rate chunk adds of the
-// front end. Synthesis at the default effort turns a plain add into a ripple
-// chain, which does not close 24 bits in one 600 MHz clock, and it folds a
-// carry-select add back into one. The prefix tree written out bit by bit is
-// kept, and it settles in log2(WIDTH) levels.
+// front end. Synthesis builds a plain add as small as its timing estimate
+// allows, which for 24 bits often ends as a ripple chain that misses the
+// clock, and it reads a carry-select add back as one add. Written out bit by
+// bit, the carry network starts from log2(WIDTH) levels of plain logic.
 module mbt_frontend_prefix_add #(
     parameter int unsigned WIDTH = 24
 ) (
