@@ -676,10 +676,10 @@ Budgets
    * - Peak search after the last bin
      - 5
    * - Decision (noise, three logs, metric)
-     - 9
+     - 10
    * - Fractional bin (noise density divide, subtraction, weighted sums,
        scaling, divide)
-     - about 145
+     - about 170
    * - Planning the next sweep or sideband step
      - 4, plus 4 for every sideband step skipped outside the span
    * - Offset product for an NCO write

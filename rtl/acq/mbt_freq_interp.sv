@@ -3,7 +3,7 @@
 // window-to-noise-density metric without a divide. For a verification it also
 // divides out the noise density, takes it off every window bin (limited at
 // zero) and computes the weighted mean of what is left to 1/64 bin. Wide sums
-// go through one 24-bit chunked adder, two clocks per add.
+// go through one shared carry-select adder, three clocks per add.
 module mbt_freq_interp #(
     localparam int unsigned POWER_W = 36,
     localparam int unsigned WINDOW_W = 40,
@@ -31,7 +31,6 @@ module mbt_freq_interp #(
   `include "mbt_assert.svh"
 
   localparam int unsigned ACC_W = 48;
-  localparam int unsigned CHUNK_W = 24;
   localparam int unsigned POS_W = 6;
   localparam int unsigned LOG_W = 16;
   localparam int unsigned DIVIDEND_W = 46;
@@ -57,22 +56,60 @@ module mbt_freq_interp #(
   } interp_state_e;
 
   // ---------------------------------------------------------------------------
-  // Shared chunked adder: acc +/- operand in two clocks
+  // Shared adder: acc +/- operand in three clocks
   // ---------------------------------------------------------------------------
-  logic [  ACC_W-1:0] add_a;
-  logic [  ACC_W-1:0] add_b;
-  logic               add_subtract;
-  logic               add_phase_q;
-  logic [CHUNK_W-1:0] add_low_q;
-  logic               add_carry_q;
-  logic [  CHUNK_W:0] add_low_sum;
-  logic [CHUNK_W-1:0] add_high_sum;
-  logic [  ACC_W-1:0] add_b_eff;
+  // The first clock registers the selected operands. The second adds three
+  // 16-bit parts side by side, the upper two both with and without a carry in,
+  // and the third picks the upper parts by the carries below them.
+  localparam int unsigned PART_W = 16;
 
-  assign add_b_eff = add_subtract ? ~add_b : add_b;
-  assign add_low_sum  = {1'b0, add_a[CHUNK_W-1:0]} + {1'b0, add_b_eff[CHUNK_W-1:0]}
-                        + (CHUNK_W + 1)'(add_subtract);
-  assign add_high_sum = add_a[ACC_W-1:CHUNK_W] + add_b_eff[ACC_W-1:CHUNK_W] + CHUNK_W'(add_carry_q);
+  logic [ ACC_W-1:0] add_a;
+  logic [ ACC_W-1:0] add_b_eff;
+  logic              add_subtract;
+  logic [       1:0] add_phase_q;
+  logic              add_last;
+  logic [ ACC_W-1:0] op_a_q;
+  logic [ ACC_W-1:0] op_b_q;
+  logic              op_carry_q;
+  logic [  PART_W:0] part_low_q;
+  logic [  PART_W:0] part_mid_zero_q;
+  logic [  PART_W:0] part_mid_one_q;
+  logic [PART_W-1:0] part_high_zero_q;
+  logic [PART_W-1:0] part_high_one_q;
+  logic [  PART_W:0] part_mid;
+  logic [ ACC_W-1:0] add_sum;
+
+  assign add_last = (add_phase_q == 2'd2);
+  assign part_mid = part_low_q[PART_W] ? part_mid_one_q : part_mid_zero_q;
+  assign add_sum = {
+    part_mid[PART_W] ? part_high_one_q : part_high_zero_q,
+    part_mid[PART_W-1:0],
+    part_low_q[PART_W-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_a_q           <= '0;
+      op_b_q           <= '0;
+      op_carry_q       <= 1'b0;
+      part_low_q       <= '0;
+      part_mid_zero_q  <= '0;
+      part_mid_one_q   <= '0;
+      part_high_zero_q <= '0;
+      part_high_one_q  <= '0;
+    end else begin
+      op_a_q <= add_a;
+      op_b_q <= add_b_eff;
+      op_carry_q <= add_subtract;
+      part_low_q       <= {1'b0, op_a_q[PART_W-1:0]} + {1'b0, op_b_q[PART_W-1:0]}
+          + (PART_W + 1)'(op_carry_q);
+      part_mid_zero_q <= {1'b0, op_a_q[2*PART_W-1:PART_W]} + {1'b0, op_b_q[2*PART_W-1:PART_W]};
+      part_mid_one_q   <= {1'b0, op_a_q[2*PART_W-1:PART_W]} + {1'b0, op_b_q[2*PART_W-1:PART_W]}
+          + (PART_W + 1)'(1);
+      part_high_zero_q <= op_a_q[ACC_W-1:2*PART_W] + op_b_q[ACC_W-1:2*PART_W];
+      part_high_one_q <= op_a_q[ACC_W-1:2*PART_W] + op_b_q[ACC_W-1:2*PART_W] + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Log2 in Q8.8: leading one, then eight mantissa bits through the table
@@ -129,8 +166,8 @@ module mbt_freq_interp #(
   // Terms of the three passes over the window: the bins less the density
   // (CLEAN), their sum (DEN) and the weighted sum +t(c+1), -t(c-1), +2t(c+2),
   // -2t(c-2), +3t(c+3), -3t(c-3) (SUM). The term of the next step is
-  // registered one clock ahead of its add, so the select mux stays out of the
-  // adder path.
+  // registered one clock ahead of its add, already inverted when it is to be
+  // subtracted, so the select mux stays out of the adder path.
   typedef enum logic [1:0] {
     TERM_CLEAN,
     TERM_DEN,
@@ -151,16 +188,16 @@ module mbt_freq_interp #(
     term_select = '0;
     case (state_q)
       IP_CLEAN: begin
-        term_pass   = (add_phase_q && last_tap) ? TERM_DEN : TERM_CLEAN;
-        term_select = (add_phase_q && !last_tap) ? step_q + 1'b1 : add_phase_q ? '0 : step_q;
+        term_pass   = (add_last && last_tap) ? TERM_DEN : TERM_CLEAN;
+        term_select = (add_last && !last_tap) ? step_q + 1'b1 : add_last ? '0 : step_q;
       end
       IP_DEN: begin
-        term_pass   = (add_phase_q && last_tap) ? TERM_SUM : TERM_DEN;
-        term_select = (add_phase_q && !last_tap) ? step_q + 1'b1 : add_phase_q ? '0 : step_q;
+        term_pass   = (add_last && last_tap) ? TERM_SUM : TERM_DEN;
+        term_select = (add_last && !last_tap) ? step_q + 1'b1 : add_last ? '0 : step_q;
       end
       IP_SUM: begin
         term_pass   = TERM_SUM;
-        term_select = add_phase_q ? step_q + 1'b1 : step_q;
+        term_select = add_last ? step_q + 1'b1 : step_q;
       end
       default: ;
     endcase
@@ -194,8 +231,33 @@ module mbt_freq_interp #(
       term_q          <= '0;
       term_negative_q <= 1'b0;
     end else begin
-      term_q          <= term_value;
+      term_q          <= term_negative ? ~term_value : term_value;
       term_negative_q <= term_negative;
+    end
+  end
+
+  // Each cleaned bin is limited at zero and written a clock after its
+  // subtraction, which keeps the clamp and the write select off the adder.
+  logic               clean_write_q;
+  logic [        2:0] clean_index_q;
+  logic [POWER_W-1:0] clean_diff_q;
+  logic               clean_negative_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_write_q    <= 1'b0;
+      clean_index_q    <= '0;
+      clean_diff_q     <= '0;
+      clean_negative_q <= 1'b0;
+      clean_q          <= '{default: '0};
+    end else begin
+      clean_write_q    <= (state_q == IP_CLEAN) && add_last && !abort_i;
+      clean_index_q    <= step_q;
+      clean_diff_q     <= POWER_W'(add_sum);
+      clean_negative_q <= add_sum[ACC_W-1];
+      if (clean_write_q) begin
+        clean_q[clean_index_q] <= clean_negative_q ? '0 : clean_diff_q;
+      end
     end
   end
 
@@ -217,38 +279,39 @@ module mbt_freq_interp #(
     end else begin
       if (state_q == IP_WAIT && divider_done && density_phase_q) begin
         clean_mode_q <= 1'b1;
-      end else if (state_q == IP_CLEAN && add_phase_q && last_tap) begin
+      end else if (state_q == IP_CLEAN && add_last && last_tap) begin
         clean_mode_q <= 1'b0;
       end
       if (state_q == IP_IDLE && start_i) begin
         noise_mode_q <= 1'b1;
-      end else if (state_q == IP_NOISE && add_phase_q) begin
+      end else if (state_q == IP_NOISE && add_last) begin
         noise_mode_q <= 1'b0;
       end
-      if (state_q == IP_SUM && add_phase_q && step_q == 3'(TERMS - 1)) begin
+      if (state_q == IP_SUM && add_last && step_q == 3'(TERMS - 1)) begin
         abs_mode_q <= 1'b1;
-      end else if (state_q == IP_ABS && (!acc_q[ACC_W-1] || add_phase_q)) begin
+      end else if (state_q == IP_ABS && (!acc_q[ACC_W-1] || add_last)) begin
         abs_mode_q <= 1'b0;
       end
     end
   end
 
+  // A subtracted operand enters inverted, with the carry-in set
   always_comb begin
     add_a        = acc_q;
-    add_b        = term_q;
+    add_b_eff    = term_q;
     add_subtract = term_negative_q;
     log_operand  = ACC_W'(window_power_i);
     if (noise_mode_q) begin
       add_a        = ACC_W'(inband_power_i);
-      add_b        = ACC_W'(window_power_i);
+      add_b_eff    = ~ACC_W'(window_power_i);
       add_subtract = 1'b1;
     end else if (clean_mode_q) begin
       add_a        = term_q;
-      add_b        = ACC_W'(density_q);
+      add_b_eff    = ~ACC_W'(density_q);
       add_subtract = 1'b1;
     end else if (abs_mode_q) begin
       add_a        = '0;
-      add_b        = acc_q;
+      add_b_eff    = ~acc_q;
       add_subtract = 1'b1;
     end
     case (step_q)
@@ -270,9 +333,7 @@ module mbt_freq_interp #(
       want_frac_q     <= 1'b0;
       acc_q           <= '0;
       step_q          <= '0;
-      add_phase_q     <= 1'b0;
-      add_low_q       <= '0;
-      add_carry_q     <= 1'b0;
+      add_phase_q     <= '0;
       log_operand_q   <= '0;
       log_position_q  <= '0;
       log_zero_q      <= 1'b1;
@@ -289,7 +350,6 @@ module mbt_freq_interp #(
       zero_window_q   <= 1'b0;
       density_phase_q <= 1'b0;
       density_q       <= '0;
-      clean_q         <= '{default: '0};
       den_q           <= '0;
     end else begin
       done_q <= 1'b0;
@@ -301,19 +361,16 @@ module mbt_freq_interp #(
             if (start_i) begin
               state_q     <= IP_NOISE;
               want_frac_q <= want_frac_i;
-              add_phase_q <= 1'b0;
+              add_phase_q <= '0;
               frac_q      <= '0;
             end
           end
 
           // Noise power, inband minus window
           IP_NOISE: begin
-            add_phase_q <= !add_phase_q;
-            if (!add_phase_q) begin
-              add_low_q   <= add_low_sum[CHUNK_W-1:0];
-              add_carry_q <= add_low_sum[CHUNK_W];
-            end else begin
-              acc_q   <= {add_high_sum, add_low_q};
+            add_phase_q <= add_last ? '0 : add_phase_q + 1'b1;
+            if (add_last) begin
+              acc_q   <= add_sum;
               step_q  <= '0;
               state_q <= IP_LOG;
             end
@@ -349,18 +406,14 @@ module mbt_freq_interp #(
             divisor_q <= (noise_bins_i > 0) ? DIVISOR_W'(unsigned'(noise_bins_i)) : '0;
             density_phase_q <= 1'b1;
             step_q <= '0;
-            add_phase_q <= 1'b0;
+            add_phase_q <= '0;
             state_q <= want_frac_q ? IP_DIVIDE : IP_DONE;
           end
 
           // Window bins less the density, limited at zero
           IP_CLEAN: begin
-            add_phase_q <= !add_phase_q;
-            if (!add_phase_q) begin
-              add_low_q   <= add_low_sum[CHUNK_W-1:0];
-              add_carry_q <= add_low_sum[CHUNK_W];
-            end else begin
-              clean_q[step_q] <= add_high_sum[CHUNK_W-1] ? '0 : POWER_W'({add_high_sum, add_low_q});
+            add_phase_q <= add_last ? '0 : add_phase_q + 1'b1;
+            if (add_last) begin
               step_q <= last_tap ? '0 : step_q + 1'b1;
               if (last_tap) begin
                 acc_q   <= '0;
@@ -371,30 +424,24 @@ module mbt_freq_interp #(
 
           // Sum of the cleaned bins
           IP_DEN: begin
-            add_phase_q <= !add_phase_q;
-            if (!add_phase_q) begin
-              add_low_q   <= add_low_sum[CHUNK_W-1:0];
-              add_carry_q <= add_low_sum[CHUNK_W];
-            end else begin
+            add_phase_q <= add_last ? '0 : add_phase_q + 1'b1;
+            if (add_last) begin
               step_q <= last_tap ? '0 : step_q + 1'b1;
               if (last_tap) begin
-                den_q   <= DEN_W'({add_high_sum, add_low_q});
+                den_q   <= DEN_W'(add_sum);
                 acc_q   <= '0;
                 state_q <= IP_SUM;
               end else begin
-                acc_q <= {add_high_sum, add_low_q};
+                acc_q <= add_sum;
               end
             end
           end
 
           // Weighted sum of the cleaned bins
           IP_SUM: begin
-            add_phase_q <= !add_phase_q;
-            if (!add_phase_q) begin
-              add_low_q   <= add_low_sum[CHUNK_W-1:0];
-              add_carry_q <= add_low_sum[CHUNK_W];
-            end else begin
-              acc_q  <= {add_high_sum, add_low_q};
+            add_phase_q <= add_last ? '0 : add_phase_q + 1'b1;
+            if (add_last) begin
+              acc_q  <= add_sum;
               step_q <= step_q + 1'b1;
               if (step_q == 3'(TERMS - 1)) begin
                 state_q <= IP_ABS;
@@ -407,12 +454,9 @@ module mbt_freq_interp #(
             if (!acc_q[ACC_W-1]) begin
               state_q <= IP_SCALE;
             end else begin
-              add_phase_q <= !add_phase_q;
-              if (!add_phase_q) begin
-                add_low_q   <= add_low_sum[CHUNK_W-1:0];
-                add_carry_q <= add_low_sum[CHUNK_W];
-              end else begin
-                acc_q   <= {add_high_sum, add_low_q};
+              add_phase_q <= add_last ? '0 : add_phase_q + 1'b1;
+              if (add_last) begin
+                acc_q   <= add_sum;
                 state_q <= IP_SCALE;
               end
             end
@@ -446,7 +490,7 @@ module mbt_freq_interp #(
             if (divider_done) begin
               if (density_phase_q) begin
                 density_q   <= density;
-                add_phase_q <= 1'b0;
+                add_phase_q <= '0;
                 state_q     <= IP_CLEAN;
               end else begin
                 state_q <= IP_ROUND;
@@ -499,12 +543,11 @@ module mbt_freq_interp #(
               clk_i, rst_ni)
   `MBT_ASSERT(
       clean_not_above_bin_a,
-      state_q == IP_CLEAN && add_phase_q && !add_high_sum[CHUNK_W-1] |-> POWER_W'({add_high_sum, add_low_q}) <= neighbours_i[step_q],
+      state_q == IP_CLEAN && add_last && !add_sum[ACC_W-1] |-> POWER_W'(add_sum) <= neighbours_i[step_q],
       clk_i, rst_ni)
-  `MBT_ASSERT(
-      den_fits_a,
-      state_q == IP_DEN && add_phase_q && last_tap |-> {add_high_sum, add_low_q} < (ACC_W'(1) << DEN_W),
-      clk_i, rst_ni)
+  `MBT_ASSERT(den_fits_a,
+              state_q == IP_DEN && add_last && last_tap |-> add_sum < (ACC_W'(1) << DEN_W), clk_i,
+              rst_ni)
   `MBT_ASSERT(sum_not_negative_a, state_q == IP_DEN |-> !acc_q[ACC_W-1], clk_i, rst_ni)
   `MBT_ASSERT(noise_not_negative_a, state_q == IP_LOG && step_q == 3'd1 |-> !acc_q[ACC_W-1], clk_i,
               rst_ni)
