@@ -494,13 +494,15 @@ The concurrent assertions are:
   ``DEPTH`` (``level_bound_a``), no read without a committed beat
   (``no_underflow_a``), no write outside the admitted record
   (``no_overflow_a``), admission only when the whole record fits
-  (``admit_fits_a``), the record written has exactly the admitted number of
-  beats (``record_length_a``), and the beats read equal the beats written
-  less those held (``beat_balance_a``).
+  (``admit_fits_a``), the registered free count equal to ``DEPTH`` less the
+  reserved count (``free_count_a``), the record written has exactly the
+  admitted number of beats (``record_length_a``), and the beats read equal
+  the beats written less those held (``beat_balance_a``).
 * ``mbt_axis_tx``: stream stability (``tvalid_hold_a``, ``tdata_stable_a``,
   ``tlast_stable_a``), the prefetch buffer never overfilled
   (``buffer_bound_a``, ``no_push_when_full_a``), a read only with room for
-  its beat (``read_has_room_a``), each packet's
+  its beat (``read_has_room_a``), no gap on the stream while a beat is
+  buffered and TREADY is high (``back_to_back_a``), each packet's
   ``SEQUENCE`` one more than the packet before (``sequence_order_a``),
   ``TLAST`` exactly on beat ``BEATS`` (``tlast_position_a``), and no
   ``TVALID`` in reset (``reset_quiet_a``).
