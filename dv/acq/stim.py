@@ -52,7 +52,8 @@ def span_limits(cfg, steps):
 
 
 def trial_line(seed, offset_bins, cn0, rate_hz=0.0, phase=0.0, hump=None, cancel_at=-1,
-               restart_at=-1, narrow=0, centre_hz=CENTRE_HZ, loop_rate=LOOP_RATE, noise=NOISE_SIGMA):
+               restart_at=-1, narrow=0, centre_hz=CENTRE_HZ, loop_rate=LOOP_RATE,
+               noise=NOISE_SIGMA):
     bin_hz = loop_rate / acq.POINTS
     amplitude = noise * np.sqrt(2.0 * 10.0 ** (cn0 / 10.0) / loop_rate)
     freq = acq.hz_to_freq_word(centre_hz + offset_bins * bin_hz)

@@ -230,7 +230,8 @@ def check_search(out, phase_rows, info):
     for k, word in enumerate(info["words"]):
         first = k * hold + SEARCH_SKIP
         index = np.searchsorted(source, first)
-        if index + SEARCH_POINTS > len(source) or source[index + SEARCH_POINTS - 1] != first + SEARCH_POINTS - 1:
+        end = index + SEARCH_POINTS
+        if end > len(source) or source[end - 1] != first + SEARCH_POINTS - 1:
             fail(f"phase word {word:06x}: probe samples missing")
             continue
         part = slice(index, index + SEARCH_POINTS)
