@@ -20,10 +20,10 @@ The unit is ``mbt_acq`` (``rtl/acq/``). It contains the FFT engine
 (``mbt_fft``), the power accumulator (``mbt_spectrum_accum``), the on-the-fly
 peak search (``mbt_peak_search``), the threshold and interpolation arithmetic
 (``mbt_freq_interp``) and the sweep control. The sweep control keeps its
-state machine in ``mbt_acq`` and has three helpers: the step and sideband
-order with the plan of the next move (``mbt_acq_plan``), the exclusion list
-(``mbt_acq_exclusion``), and the offset product and status frequency sum
-(``mbt_acq_freq``). The shared iterative divider ``mbt_divider`` sits in
+state machine in ``mbt_acq`` and has four helpers: the sample capture
+(``mbt_acq_capture``), the step and sideband order with the plan of the next
+move (``mbt_acq_plan``), the exclusion list (``mbt_acq_exclusion``), and the
+offset product and status frequency sum (``mbt_acq_freq``). The shared iterative divider ``mbt_divider`` sits in
 ``rtl/common/``.
 
 Ports

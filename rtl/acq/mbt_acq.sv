@@ -14,10 +14,9 @@ module mbt_acq
     input  acq_cfg_t    cfg_i,
     input  freq_t       centre_i,
     input  acq_ctrl_t   ctrl_i,
-    // Only channel 0 of the set is used.
-    // verilator lint_off UNUSEDSIGNAL
     input  loop_set_t   set_i,
     // Only the frequency of the NCO status is used.
+    // verilator lint_off UNUSEDSIGNAL
     input  nco_status_t nco_status_i,
     // verilator lint_on UNUSEDSIGNAL
     output nco_cmd_t    nco_cmd_o,
@@ -36,7 +35,6 @@ module mbt_acq
   localparam int unsigned METRIC_W = 18;
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned MULT_W = OFFSET_W + 7;
-  localparam int unsigned CAPTURE_W = BIN_W + 1;
   localparam int unsigned HANDOVER_CLOCKS = 64;
   localparam int unsigned DC_BIN = FFT_POINTS / 2;
 
@@ -85,49 +83,30 @@ module mbt_acq
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  logic        [         15:0] settle_left_q;
-  logic        [CAPTURE_W-1:0] take_count_q;
-  logic        [CAPTURE_W-1:0] load_count_q;
-  logic                        take;
-  logic                        nco_write;
-  logic                        sample_valid;
-  logic                        sample_valid_im;
-  logic signed [ SAMPLE_W-1:0] sample_re;
-  logic signed [ SAMPLE_W-1:0] sample_im;
-  logic                        sat_re;
-  logic                        sat_im;
-  logic                        capture_full;
+  logic                       nco_write;
+  logic                       capture_active;
+  logic                       capture_clear;
+  logic                       load_valid;
+  logic        [   BIN_W-1:0] load_addr;
+  logic signed [SAMPLE_W-1:0] sample_re;
+  logic signed [SAMPLE_W-1:0] sample_im;
+  logic                       capture_full;
 
-  assign take = (state_q == ST_CAPTURE) && set_i.valid && (settle_left_q == '0) && !nco_write
-                && !take_count_q[CAPTURE_W-1] && !abort;
-  assign capture_full = load_count_q[CAPTURE_W-1];
+  assign capture_active = (state_q == ST_CAPTURE) && !abort;
 
-  mbt_round_sat #(
-      .IN_W (DATA_W),
-      .OUT_W(SAMPLE_W),
-      .SHIFT(DATA_W - SAMPLE_W)
-  ) u_round_re (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(take),
-      .data_i (set_i.ch[0].re),
-      .valid_o(sample_valid),
-      .data_o (sample_re),
-      .sat_o  (sat_re)
-  );
-
-  mbt_round_sat #(
-      .IN_W (DATA_W),
-      .OUT_W(SAMPLE_W),
-      .SHIFT(DATA_W - SAMPLE_W)
-  ) u_round_im (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(take),
-      .data_i (set_i.ch[0].im),
-      .valid_o(sample_valid_im),
-      .data_o (sample_im),
-      .sat_o  (sat_im)
+  mbt_acq_capture u_capture (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (set_i),
+      .settle_i    (cfg_i.settle),
+      .nco_write_i (nco_write),
+      .active_i    (capture_active),
+      .clear_i     (capture_clear),
+      .load_valid_o(load_valid),
+      .load_addr_o (load_addr),
+      .load_re_o   (sample_re),
+      .load_im_o   (sample_im),
+      .full_o      (capture_full)
   );
 
   // ---------------------------------------------------------------------------
@@ -141,16 +120,13 @@ module mbt_acq
   logic        [   BIN_W-1:0] fft_read_bin;
   logic signed [SAMPLE_W-1:0] fft_re;
   logic signed [SAMPLE_W-1:0] fft_im;
-  logic                       load_valid;
-
-  assign load_valid = sample_valid && (state_q == ST_CAPTURE) && !capture_full && !abort;
 
   mbt_fft u_fft (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .abort_i     (abort),
       .load_valid_i(load_valid),
-      .load_addr_i (load_count_q[BIN_W-1:0]),
+      .load_addr_i (load_addr),
       .load_re_i   (sample_re),
       .load_im_i   (sample_im),
       .start_i     (fft_start),
@@ -432,10 +408,12 @@ module mbt_acq
   logic        [      15:0] pending_log2_q;
   logic signed [FRAC_W-1:0] pending_frac_q;
 
-  assign fft_start    = (state_q == ST_CAPTURE) && capture_full && !abort;
-  assign accum_start  = (state_q == ST_FFT) && fft_done && !abort;
+  assign fft_start = (state_q == ST_CAPTURE) && capture_full && !abort;
+  assign capture_clear = !abort && (state_q == ST_LOAD || state_q == ST_WRITE
+      || (state_q == ST_ACCUM && accum_done && !last_spectrum));
+  assign accum_start = (state_q == ST_FFT) && fft_done && !abort;
   assign interp_start = (state_q == ST_PEAK) && peak_done && !abort;
-  assign nco_write    = nco_cmd_q.valid;
+  assign nco_write = nco_cmd_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,9 +421,6 @@ module mbt_acq
       move_kind_q         <= MOVE_STEP;
       narrow_q            <= 1'b0;
       verifying_q         <= 1'b0;
-      settle_left_q       <= '0;
-      take_count_q        <= '0;
-      load_count_q        <= '0;
       spectra_q           <= '0;
       step_index_q        <= '0;
       step_negative_q     <= 1'b0;
@@ -473,21 +448,6 @@ module mbt_acq
     end else begin
       nco_cmd_q           <= '0;
       status_q.event_kind <= ACQ_EV_NONE;
-
-      // Settle count runs from the set after each NCO write
-      if (nco_write) begin
-        settle_left_q <= cfg_i.settle;
-      end else if (set_i.valid && settle_left_q != '0) begin
-        settle_left_q <= settle_left_q - 1'b1;
-      end
-
-      // Capture counters
-      if (take) begin
-        take_count_q <= take_count_q + 1'b1;
-      end
-      if (load_valid) begin
-        load_count_q <= load_count_q + 1'b1;
-      end
 
       // Candidate event once the status frequency is summed
       if (!freq_busy && !nco_write && pending_candidate_q && !abort) begin
@@ -539,8 +499,6 @@ module mbt_acq
                 freq: centre_i,
                 rate: cfg_i.search_rate
             };
-            take_count_q <= '0;
-            load_count_q <= '0;
             spectra_q <= '0;
             state_q <= ST_CAPTURE;
           end
@@ -560,8 +518,6 @@ module mbt_acq
                 freq: product << 10,
                 rate: '0
             };
-            take_count_q <= '0;
-            load_count_q <= '0;
             spectra_q <= '0;
             if (move_kind_q == MOVE_FINAL) begin
               handover_q <= '0;
@@ -589,10 +545,8 @@ module mbt_acq
               if (last_spectrum) begin
                 state_q <= ST_PEAK;
               end else begin
-                spectra_q    <= spectra_q + 1'b1;
-                take_count_q <= '0;
-                load_count_q <= '0;
-                state_q      <= ST_CAPTURE;
+                spectra_q <= spectra_q + 1'b1;
+                state_q   <= ST_CAPTURE;
               end
             end
           end
@@ -754,9 +708,6 @@ module mbt_acq
       clk_i, rst_ni)
   `MBT_ASSERT(no_write_after_cancel_a, $past(cancel) |-> !nco_cmd_q.valid, clk_i, rst_ni)
   `MBT_ASSERT(idle_after_cancel_a, $past(cancel) |-> !status_q.busy, clk_i, rst_ni)
-  `MBT_ASSERT(both_samples_a, sample_valid == sample_valid_im, clk_i, rst_ni)
-  `MBT_ASSERT(capture_bounded_a, !(load_count_q[CAPTURE_W-1] && |load_count_q[CAPTURE_W-2:0]),
-              clk_i, rst_ni)
   `MBT_ASSERT(engines_exclusive_a, !(fft_busy && accum_busy), clk_i, rst_ni)
   `MBT_ASSERT(decision_engine_idle_a, interp_busy |-> !fft_busy && !accum_busy, clk_i, rst_ni)
   for (genvar e = 0; e < SEARCH_EXCL - 1; e++) begin : g_excl_check
@@ -783,7 +734,6 @@ module mbt_acq
              side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass_q && better_q,
              clk_i, rst_ni)
   `MBT_ASSERT(product_in_state_a, product_done |-> state_q == ST_PRODUCT, clk_i, rst_ni)
-  `MBT_COVER(capture_saturated_c, sat_re || sat_im, clk_i, rst_ni)
   `MBT_COVER(write_after_load_c, load_seen_q && nco_cmd_q.valid, clk_i, rst_ni)
 
 endmodule

@@ -42,6 +42,7 @@ module mbt_record_builder
   localparam int unsigned TagW = SET_INDEX_W - SlotW;
   localparam int unsigned DropW = 16;
   localparam int unsigned MaxDrops = 5;
+  localparam int unsigned DropChoices = 8;
 
   // Source order inside one clock
   localparam int unsigned SrcTransition = 0;
@@ -70,23 +71,23 @@ module mbt_record_builder
 
   // Set times
   logic       [SetSlots-1:0] set_slot_valid_q;
-  set_time_t                 set_slot_q        [    SetSlots];
+  set_time_t                 set_slot_q        [   SetSlots];
   set_time_t                 meas_slot;
   logic                      meas_time_hit;
 
   // Triggers
   seq_state_e                prev_state_q;
   logic       [ Sources-1:0] trigger;
-  entry_t                    source_entry      [     Sources];
-  logic       [        63:0] meas_channel      [    CHANNELS];
+  entry_t                    source_entry      [    Sources];
+  logic       [        63:0] meas_channel      [   CHANNELS];
   logic       [         2:0] active_count;
 
   // Queue
-  entry_t                    queue_q           [  QueueDepth];
+  entry_t                    queue_q           [ QueueDepth];
   logic       [  QueueW-1:0] head_q;
   logic       [    QueueW:0] count_q;
   logic       [    QueueW:0] free_slots;
-  logic       [    QueueW:0] rank              [     Sources];
+  logic       [    QueueW:0] rank              [    Sources];
   logic       [ Sources-1:0] queued;
   logic       [ Sources-1:0] refused;
   logic       [    QueueW:0] queued_count;
@@ -105,7 +106,7 @@ module mbt_record_builder
   logic                      admitted;
   logic                      refused_admit;
   logic       [   DropW-1:0] drop_base;
-  logic       [   DropW-1:0] drop_next         [MaxDrops + 1];
+  logic       [   DropW-1:0] drop_next         [DropChoices];
   logic       [         2:0] drops_now;
   logic       [        63:0] header_beat;
   logic       [        63:0] time_beat;
@@ -283,7 +284,7 @@ module mbt_record_builder
   // Every possible new count is formed beside the trigger logic, and the number
   // of drops only selects one, because the triggers come late from the ports.
   always_comb begin
-    for (int k = 0; k <= MaxDrops; k++) begin
+    for (int k = 0; k < DropChoices; k++) begin
       logic [DropW:0] sum;
       sum          = {1'b0, drop_base} + (DropW + 1)'(k);
       drop_next[k] = sum[DropW] ? '1 : sum[DropW-1:0];
