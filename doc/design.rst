@@ -46,7 +46,8 @@ Units
      - :doc:`tracking`
    * - Acquisition
      - ``mbt_fft``, ``mbt_spectrum_accum``, ``mbt_peak_search``,
-       ``mbt_freq_interp``, ``mbt_acq``
+       ``mbt_freq_interp``, ``mbt_acq_capture``, ``mbt_acq_plan``,
+       ``mbt_acq_exclusion``, ``mbt_acq_freq``, ``mbt_acq``
      - loop rate in, bursts at 600 MHz
      - :doc:`acquisition`
    * - C/N0 and holdover
