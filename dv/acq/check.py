@@ -252,7 +252,7 @@ def main():
                 print("silent: a window on the floor must verify with frac_bin 0")
                 errors += 1
 
-        if opts.test == "hump":
+        if opts.test in ("hump", "hump_edge"):
             rejected = [e for e in events if e[2] == acq.EV_REJECTED]
             print(f"hump: {len(rejected)} candidates rejected before the beacon")
             if not rejected:

@@ -114,7 +114,7 @@ def build(test, seed):
         cfg["search_rate"] = acq.rate_word(0.99 * true_rate)
         trials.append(trial_line(seed, -905.6, 45.0, rate_hz=true_rate, phase=rng.uniform()))
         expect["trials"].append({"offset_bins": -905.6, "rate_hz": true_rate})
-    elif test == "hump":
+    elif test in ("hump", "hump_edge"):
         cfg["excl_bins"] = 60
         cfg["excl_sweeps"] = 3
         cfg["verify_window"] = 1
