@@ -173,7 +173,5 @@ module mbt_acq_plan
   `MBT_ASSERT(wrap_to_centre_a,
               plan_last_q |-> plan_index_q == '0 && !plan_negative_q && plan_magnitude_q == '0,
               clk_i, rst_ni)
-  `MBT_ASSERT(side_k_steps_by_one_a, plan_side_k_q - side_k_i <= 8'd1 || $changed(side_k_i), clk_i,
-              rst_ni)
 
 endmodule

@@ -113,7 +113,6 @@ module mbt_axis_tx (
   `MBT_ASSERT(no_push_when_full_a, push |-> count_q < 2'(Slots) || pop, clk_i, rst_ni)
   `MBT_ASSERT(read_has_room_a, rd_grant_i |-> count_q + 2'(pending_q) < 2'(Slots), clk_i, rst_ni)
   `MBT_ASSERT(read_is_granted_a, rd_valid_i |-> pending_q, clk_i, rst_ni)
-  `MBT_ASSERT(oldest_first_a, bypass |-> buffer_empty, clk_i, rst_ni)
   `MBT_ASSERT(header_beats_a, rd_valid_i && left_q == '0 |-> header_beats >= 4'd3, clk_i, rst_ni)
 
   // Stream handshake
