@@ -159,8 +159,9 @@ Before instant 0 every delay line holds zeros, so :math:`x_{n-k} = 0` for
 
 A pulse on ``flush_i`` clears every delay line, every phase counter, the
 staging registers of a partly received instant, every computation in flight
-and the set index. A lane sample in the same clock as the flush is discarded
-too. Samples and partial results that entered before the flush never reach
+and the set index. The histories kept in RAM are masked rather than cleared,
+with the same effect. A lane sample in the same clock as the flush is
+discarded too. Samples and partial results that entered before the flush never reach
 ``set_o``. ``cfg_i`` may change only in the clock of a flush (the
 register file changes it only on a commit, which also flushes), and the new
 value applies to everything after the flush. The sticky saturation flags are
@@ -350,6 +351,8 @@ stays in two words and its loop contains full adders but no carry chain. After
 the last product of a sum, the lower 24 bits of the two words are added in
 the third stage and the upper 24 bits with that carry in the fourth, so no
 adder is wider than 24 bits. A sum leaves four clocks after its last product.
+The pair sum ahead of each multiplier is split as well: its lower 8 bits are
+added in the clock that reads the taps and the upper bits in the next.
 
 The compensating FIR feeds its four products of a clock into one such
 accumulator, so there is no separate sum of four partial results. The
@@ -418,7 +421,7 @@ modulo 32. The sample pair of channel c at instant n goes to bank n[1]:
    * - Instant
      - Used as
      - Slots per bank and channel
-     - Word address (stage s)
+     - Word address (s = 0 for halfband 2)
    * - odd, n = 2j + 1
      - the ten folded taps
      - 8
@@ -465,8 +468,8 @@ The following cases are handled as stated.
   takes the port and the write waits. A read of a word whose write is still
   waiting cannot happen either. The newest word of channel c is complete when
   lane 2c + 1 arrives, 36 - 12c clocks before the lane 7 that requests the
-  pass, and the pass reads it 12c clocks after its grant. An assertion checks
-  both the bank and the address.
+  pass. The pass reads it 12c clocks after its grant, and a waiting write
+  goes in within 7 clocks. An assertion checks both the bank and the address.
 * A write never overwrites a word that a waiting or running pass still needs.
   A stage may request output m + 1 (at instant 2m + 3) only once the pass of
   output m is over, and an assertion checks this as in halfband 1. Odd
@@ -475,14 +478,18 @@ The following cases are handled as stated.
   next written by instant 2q + 16. Before either write the stage has
   requested a later output (at instant 2j + 21 or 2q + 11), so the last pass
   that reads the old word is over.
-* A flush clears the instant counters, the requests, the write buffers, the
-  held samples and the pass, and drops every result in flight as in the other
-  stages. The RAM is not cleared. Each stage counts its outputs since the
-  flush (up to 15), and every tap of an instant before the flush is read as
-  zero. Words of a partly received instant are overwritten later or masked.
+* A flush clears the instant counters, the requests, the write buffers and
+  the pass, and drops every result in flight as in the other stages. The RAM
+  is not cleared. Each stage counts its outputs since the flush (up to 15),
+  and every tap of an instant before the flush is read as zero. Words of a
+  partly received instant are overwritten later or masked. The flush is kept
+  off the path from a lane to the RAM address, so a grant or a write may
+  still reach the RAM in the clock of the flush. This does no harm, because
+  that read is dropped and the write lands before any word of the new run.
 * A reset in mid-traffic has the same effect as a flush. The RAM keeps its
-  contents, which are masked in the same way. The RAM enables come only from
-  reset registers, so no access happens while the reset is asserted.
+  contents, which are masked in the same way. The RAM enables depend only on
+  control registers that the reset clears, so no access happens while the
+  reset is asserted.
 
 Latency
 -------

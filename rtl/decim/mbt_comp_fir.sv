@@ -97,13 +97,38 @@ module mbt_comp_fir
   end
 
   // Tap reads
-  logic  [LANE_W-1:0] read_lane_q;
-  logic               read_valid_q;
-  logic               read_first_q;
-  logic               read_last_q;
-  data_t              read_a_q     [MACS];
-  data_t              read_b_q     [MACS];
-  coef_t              read_coef_q  [MACS];
+  // Each pair sum is split at bit 8, the lower part added here behind the
+  // tap select and the upper part in the next clock, so neither clock holds
+  // a 24-bit carry.
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = DATA_W - LOW_W;
+
+  data_t                    tap_a        [MACS];
+  data_t                    tap_b        [MACS];
+  coef_t                    tap_coef     [MACS];
+  logic        [LANE_W-1:0] read_lane_q;
+  logic                     read_valid_q;
+  logic                     read_first_q;
+  logic                     read_last_q;
+  logic        [   LOW_W:0] read_low_q   [MACS];
+  logic signed [HIGH_W-1:0] read_a_high_q[MACS];
+  logic signed [HIGH_W-1:0] read_b_high_q[MACS];
+  coef_t                    read_coef_q  [MACS];
+
+  always_comb begin
+    for (int m = 0; m < MACS; m++) begin
+      tap_a[m]    = '0;
+      tap_b[m]    = '0;
+      tap_coef[m] = '0;
+      for (int s = 0; s < STEPS; s++) begin
+        if (s * MACS + m < PAIRS && step_q == STEP_W'(s)) begin
+          tap_a[m]    = delay_q[s*MACS+m+int'(offset_q)][pass_lane_q];
+          tap_b[m]    = delay_q[TAPS-1-s*MACS-m+int'(offset_q)][pass_lane_q];
+          tap_coef[m] = mbt_decim_coefs::COMP_COEF[s*MACS+m];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,9 +137,10 @@ module mbt_comp_fir
       read_first_q <= 1'b0;
       read_last_q  <= 1'b0;
       for (int m = 0; m < MACS; m++) begin
-        read_a_q[m]    <= '0;
-        read_b_q[m]    <= '0;
-        read_coef_q[m] <= '0;
+        read_low_q[m]    <= '0;
+        read_a_high_q[m] <= '0;
+        read_b_high_q[m] <= '0;
+        read_coef_q[m]   <= '0;
       end
     end else begin
       read_valid_q <= busy_q && !flush_i;
@@ -122,26 +148,20 @@ module mbt_comp_fir
       read_first_q <= (step_q == '0);
       read_last_q  <= (step_q == STEP_W'(STEPS - 1));
       for (int m = 0; m < MACS; m++) begin
-        read_a_q[m]    <= '0;
-        read_b_q[m]    <= '0;
-        read_coef_q[m] <= '0;
-        for (int s = 0; s < STEPS; s++) begin
-          if (s * MACS + m < PAIRS && step_q == STEP_W'(s)) begin
-            read_a_q[m] <= delay_q[s*MACS+m+int'(offset_q)][pass_lane_q];
-            read_b_q[m] <= delay_q[TAPS-1-s*MACS-m+int'(offset_q)][pass_lane_q];
-            read_coef_q[m] <= mbt_decim_coefs::COMP_COEF[s*MACS+m];
-          end
-        end
+        read_low_q[m]    <= (LOW_W + 1)'(tap_a[m][LOW_W-1:0]) + (LOW_W + 1)'(tap_b[m][LOW_W-1:0]);
+        read_a_high_q[m] <= tap_a[m][DATA_W-1:LOW_W];
+        read_b_high_q[m] <= tap_b[m][DATA_W-1:LOW_W];
+        read_coef_q[m]   <= tap_coef[m];
       end
     end
   end
 
-  // Pair sums
-  logic               pre_valid_q;
-  logic               pre_first_q;
-  logic               pre_last_q;
-  logic signed [24:0] pre_sum_q   [MACS];
-  coef_t              pre_coef_q  [MACS];
+  // Pair sums, upper part
+  logic                   pre_valid_q;
+  logic                   pre_first_q;
+  logic                   pre_last_q;
+  logic signed [DATA_W:0] pre_sum_q   [MACS];
+  coef_t                  pre_coef_q  [MACS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,7 +177,11 @@ module mbt_comp_fir
       pre_first_q <= read_first_q;
       pre_last_q  <= read_last_q;
       for (int m = 0; m < MACS; m++) begin
-        pre_sum_q[m]  <= 25'(read_a_q[m]) + 25'(read_b_q[m]);
+        pre_sum_q[m] <= {
+          (HIGH_W + 1)'(read_a_high_q[m]) + (HIGH_W + 1)'(read_b_high_q[m])
+              + (HIGH_W + 1)'(read_low_q[m][LOW_W]),
+          read_low_q[m][LOW_W-1:0]
+        };
         pre_coef_q[m] <= read_coef_q[m];
       end
     end

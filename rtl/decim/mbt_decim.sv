@@ -17,11 +17,23 @@ module mbt_decim
   `include "mbt_assert.svh"
 
   // Halfband count, values above HB_MAX clamped
+  // The count is registered, which keeps the configuration off the lane
+  // paths. It changes only with a flush, and every stage output is held off
+  // for two clocks after one.
   logic [HB_COUNT_W-1:0] hb_count;
+  logic [HB_COUNT_W-1:0] hb_count_q;
   logic [HB_COUNT_W-1:0] shared_active;
 
   assign hb_count = (cfg_i.hb_count > HB_COUNT_W'(HB_MAX)) ? HB_COUNT_W'(HB_MAX) : cfg_i.hb_count;
   assign shared_active = (hb_count > HB_COUNT_W'(1)) ? hb_count - 1'b1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hb_count_q <= '0;
+    end else begin
+      hb_count_q <= hb_count;
+    end
+  end
 
   // Compensating FIR
   lane_sample_t comp_lane;
@@ -44,7 +56,7 @@ module mbt_decim
 
   always_comb begin
     hb1_in       = comp_lane;
-    hb1_in.valid = comp_lane.valid && (hb_count != '0);
+    hb1_in.valid = comp_lane.valid && (hb_count_q != '0);
   end
 
   mbt_halfband u_halfband1 (
@@ -76,9 +88,9 @@ module mbt_decim
   lane_sample_t fir_lane;
 
   always_comb begin
-    if (hb_count == '0) begin
+    if (hb_count_q == '0) begin
       fir_lane = comp_lane;
-    end else if (hb_count == HB_COUNT_W'(1)) begin
+    end else if (hb_count_q == HB_COUNT_W'(1)) begin
       fir_lane = hb1_lane;
     end else begin
       fir_lane = shared_lane;

@@ -97,42 +97,60 @@ module mbt_halfband
   end
 
   // Tap reads, the centre tap alone in the last step
-  logic  [LANE_W-1:0] read_lane_q;
-  logic               read_valid_q;
-  logic               read_first_q;
-  logic               read_last_q;
-  data_t              read_a_q;
-  data_t              read_b_q;
-  coef_t              read_coef_q;
+  // The pair sum is split at bit 8, the lower part added here behind the tap
+  // select and the upper part in the next clock, so neither clock holds a
+  // 24-bit carry.
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = DATA_W - LOW_W;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_lane_q  <= '0;
-      read_valid_q <= 1'b0;
-      read_first_q <= 1'b0;
-      read_last_q  <= 1'b0;
-      read_a_q     <= '0;
-      read_b_q     <= '0;
-      read_coef_q  <= '0;
-    end else begin
-      read_valid_q <= busy_q && !flush_i;
-      read_lane_q  <= pass_lane_q;
-      read_first_q <= (step_q == '0);
-      read_last_q  <= (step_q == LAST_STEP);
-      read_a_q     <= delay_q[CENTRE+int'(offset_q)][pass_lane_q];
-      read_b_q     <= '0;
-      read_coef_q  <= mbt_decim_coefs::HB_COEF[CENTRE];
-      for (int j = 0; j < PAIRS; j++) begin
-        if (step_q == STEP_W'(j)) begin
-          read_a_q    <= delay_q[2*j+int'(offset_q)][pass_lane_q];
-          read_b_q    <= delay_q[TAPS-1-2*j+int'(offset_q)][pass_lane_q];
-          read_coef_q <= mbt_decim_coefs::HB_COEF[2*j];
-        end
+  data_t                    tap_a;
+  data_t                    tap_b;
+  coef_t                    tap_coef;
+  logic        [LANE_W-1:0] read_lane_q;
+  logic                     read_valid_q;
+  logic                     read_first_q;
+  logic                     read_last_q;
+  logic        [   LOW_W:0] read_low_q;
+  logic signed [HIGH_W-1:0] read_a_high_q;
+  logic signed [HIGH_W-1:0] read_b_high_q;
+  coef_t                    read_coef_q;
+
+  always_comb begin
+    tap_a    = delay_q[CENTRE+int'(offset_q)][pass_lane_q];
+    tap_b    = '0;
+    tap_coef = mbt_decim_coefs::HB_COEF[CENTRE];
+    for (int j = 0; j < PAIRS; j++) begin
+      if (step_q == STEP_W'(j)) begin
+        tap_a    = delay_q[2*j+int'(offset_q)][pass_lane_q];
+        tap_b    = delay_q[TAPS-1-2*j+int'(offset_q)][pass_lane_q];
+        tap_coef = mbt_decim_coefs::HB_COEF[2*j];
       end
     end
   end
 
-  // Pair sum
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_lane_q   <= '0;
+      read_valid_q  <= 1'b0;
+      read_first_q  <= 1'b0;
+      read_last_q   <= 1'b0;
+      read_low_q    <= '0;
+      read_a_high_q <= '0;
+      read_b_high_q <= '0;
+      read_coef_q   <= '0;
+    end else begin
+      read_valid_q  <= busy_q && !flush_i;
+      read_lane_q   <= pass_lane_q;
+      read_first_q  <= (step_q == '0);
+      read_last_q   <= (step_q == LAST_STEP);
+      read_low_q    <= (LOW_W + 1)'(tap_a[LOW_W-1:0]) + (LOW_W + 1)'(tap_b[LOW_W-1:0]);
+      read_a_high_q <= tap_a[DATA_W-1:LOW_W];
+      read_b_high_q <= tap_b[DATA_W-1:LOW_W];
+      read_coef_q   <= tap_coef;
+    end
+  end
+
+  // Pair sum, upper part
   logic                   pre_valid_q;
   logic                   pre_first_q;
   logic                   pre_last_q;
@@ -149,9 +167,13 @@ module mbt_halfband
     end else begin
       pre_valid_q <= read_valid_q && !flush_i;
       pre_first_q <= read_first_q;
-      pre_last_q  <= read_last_q;
-      pre_sum_q   <= (DATA_W + 1)'(read_a_q) + (DATA_W + 1)'(read_b_q);
-      pre_coef_q  <= read_coef_q;
+      pre_last_q <= read_last_q;
+      pre_sum_q <= {
+        (HIGH_W + 1)'(read_a_high_q) + (HIGH_W + 1)'(read_b_high_q)
+            + (HIGH_W + 1)'(read_low_q[LOW_W]),
+        read_low_q[LOW_W-1:0]
+      };
+      pre_coef_q <= read_coef_q;
     end
   end
 
@@ -224,11 +246,14 @@ module mbt_halfband
     end
   end
 
+  // The lane is not gated by the flush itself, which keeps the flush off the
+  // RAM address path of the next engine. Every consumer drops a lane that
+  // arrives with a flush.
   always_comb begin
-    lane_o.valid = round_valid && !flush_i && !(|flush_shadow_q);
+    lane_o.valid = round_valid && !(|flush_shadow_q);
     lane_o.lane  = out_lane_q[1];
     lane_o.data  = round_data;
-    sat_o        = round_sat && lane_o.valid;
+    sat_o        = round_sat && lane_o.valid && !flush_i;
   end
 
   // Checks

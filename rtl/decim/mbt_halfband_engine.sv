@@ -57,7 +57,6 @@ module mbt_halfband_engine
   } tag_t;
 
   typedef struct packed {
-    logic               valid;
     logic [STAGE_W-1:0] stage;
     output_t            index;
     fill_t              fill;
@@ -85,7 +84,24 @@ module mbt_halfband_engine
     return location;
   endfunction
 
+  // Stage count
+  // The count is registered to keep the configuration off the RAM address
+  // path. It changes only with a flush, and no lane reaches the engine in the
+  // two clocks after one.
+  logic [HB_COUNT_W-1:0] active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else begin
+      active_q <= active_i;
+    end
+  end
+
   // Stage inputs
+  // The flush is kept off the paths from a lane to the RAM address. A lane,
+  // request or write in the clock of a flush may reach the RAM, but the flush
+  // clears every register it would leave behind.
   lane_sample_t               stage_in       [STAGES];
   lane_sample_t               feedback;
   logic         [STAGE_W-1:0] feedback_stage;
@@ -94,16 +110,13 @@ module mbt_halfband_engine
     for (int s = 0; s < STAGES; s++) begin
       stage_in[s] = '0;
     end
-    if (active_i != '0) begin
+    if (active_q != '0) begin
       stage_in[0] = lane_i;
     end
     for (int s = 1; s < STAGES; s++) begin
       if (feedback.valid && 32'(feedback_stage) == s - 1) begin
         stage_in[s] = feedback;
       end
-    end
-    for (int s = 0; s < STAGES; s++) begin
-      stage_in[s].valid = stage_in[s].valid && !flush_i;
     end
   end
 
@@ -144,7 +157,7 @@ module mbt_halfband_engine
     grant_index = '0;
     grant_fill  = '0;
     grant       = '0;
-    if (!busy_q && !flush_i) begin
+    if (!busy_q) begin
       for (int s = STAGES - 1; s >= 0; s--) begin
         if (request[s]) begin
           grant_valid = 1'b1;
@@ -198,22 +211,16 @@ module mbt_halfband_engine
   // Pass counters
   // The read point of a granted pass is taken from the request in the same
   // clock, and the counters hold the next point.
+  logic   point_valid;
   point_t point;
   point_t pass_q;
 
   always_comb begin
+    point_valid = grant_valid || busy_q;
     if (grant_valid) begin
-      point = '{
-          valid: 1'b1,
-          stage: grant_stage,
-          index: grant_index,
-          fill: grant_fill,
-          lane: '0,
-          step: '0
-      };
+      point = '{stage: grant_stage, index: grant_index, fill: grant_fill, lane: '0, step: '0};
     end else begin
-      point       = pass_q;
-      point.valid = busy_q;
+      point = pass_q;
     end
   end
 
@@ -225,8 +232,8 @@ module mbt_halfband_engine
       busy_q <= 1'b0;
       pass_q <= '0;
     end else begin
-      busy_q <= point.valid && !((point.lane == LAST_LANE) && (point.step == LAST_STEP));
-      if (point.valid) begin
+      busy_q <= point_valid && !((point.lane == LAST_LANE) && (point.step == LAST_STEP));
+      if (point_valid) begin
         pass_q <= point;
         if (point.step == LAST_STEP) begin
           pass_q.step <= '0;
@@ -241,32 +248,66 @@ module mbt_halfband_engine
   // Tap addresses
   // Pair i of output m reads odd instants 2(m - i) + 1 and 2(m - 9 + i) + 1,
   // and the centre tap reads even instant 2m - 8. Taps from before the
-  // first instant after a flush are masked, so the RAM is never cleared.
-  logic                      read_pair;
-  logic                      read_centre;
-  logic      [CHANNEL_W-1:0] point_channel;
-  output_t                   index_a;
-  output_t                   index_b;
-  output_t                   index_centre;
-  location_t                 tap_a;
-  location_t                 tap_b;
-  location_t                 tap_centre;
-  logic                      zero_a;
-  logic                      zero_b;
-  logic                      zero_centre;
+  // first instant after a flush are masked, so the RAM is never cleared. The
+  // first taps of every waiting stage are found ahead of the grant, which
+  // then only selects them.
+  typedef struct packed {
+    location_t a;
+    location_t b;
+    location_t centre;
+    logic      zero_a;
+    logic      zero_b;
+    logic      zero_centre;
+  } taps_t;
 
-  assign read_pair = point.valid && !point.lane[0] && (point.step != LAST_STEP);
-  assign read_centre = point.valid && !point.lane[0] && (point.step == LAST_STEP);
-  assign point_channel = point.lane[LANE_W-1:1];
-  assign index_a = point.index - OUTPUT_W'(point.step);
-  assign index_b = point.index - OUTPUT_W'(TAPS / 2) + OUTPUT_W'(point.step);
-  assign index_centre = point.index - OUTPUT_W'(CENTRE / 2);
-  assign tap_a = locate(point.stage, point_channel, {index_a, 1'b1});
-  assign tap_b = locate(point.stage, point_channel, {index_b, 1'b1});
-  assign tap_centre = locate(point.stage, point_channel, {index_centre, 1'b0});
-  assign zero_a = point.fill < FILL_W'(point.step);
-  assign zero_b = point.fill < FILL_W'(TAPS / 2) - FILL_W'(point.step);
-  assign zero_centre = point.fill < FILL_W'(CENTRE / 2);
+  function automatic taps_t find_taps(point_t at);
+    taps_t                   taps;
+    logic    [CHANNEL_W-1:0] channel;
+    output_t                 index_a;
+    output_t                 index_b;
+    output_t                 index_centre;
+    channel          = at.lane[LANE_W-1:1];
+    index_a          = at.index - OUTPUT_W'(at.step);
+    index_b          = at.index - OUTPUT_W'(TAPS / 2) + OUTPUT_W'(at.step);
+    index_centre     = at.index - OUTPUT_W'(CENTRE / 2);
+    taps.a           = locate(at.stage, channel, {index_a, 1'b1});
+    taps.b           = locate(at.stage, channel, {index_b, 1'b1});
+    taps.centre      = locate(at.stage, channel, {index_centre, 1'b0});
+    taps.zero_a      = at.fill < FILL_W'(at.step);
+    taps.zero_b      = at.fill < FILL_W'(TAPS / 2) - FILL_W'(at.step);
+    taps.zero_centre = at.fill < FILL_W'(CENTRE / 2);
+    return taps;
+  endfunction
+
+  taps_t pass_taps;
+  taps_t first_taps  [STAGES];
+  taps_t grant_taps;
+  taps_t taps;
+  logic  read_pair;
+  logic  read_centre;
+
+  always_comb begin
+    pass_taps  = find_taps(pass_q);
+    grant_taps = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      first_taps[s] = find_taps(
+        '{
+            stage: STAGE_W'(s),
+            index: request_index[s],
+            fill: request_fill[s],
+            lane: '0,
+            step: '0
+        }
+      );
+      if (grant[s]) begin
+        grant_taps = grant_taps | first_taps[s];
+      end
+    end
+    taps = grant_valid ? grant_taps : pass_taps;
+  end
+
+  assign read_pair   = grant_valid || (busy_q && !pass_q.lane[0] && (pass_q.step != LAST_STEP));
+  assign read_centre = !grant_valid && busy_q && !pass_q.lane[0] && (pass_q.step == LAST_STEP);
 
   // Write buffers, one per source
   // Source 0 is the input of the lowest stage and source 1 the engine's own
@@ -331,35 +372,39 @@ module mbt_halfband_engine
 
   // RAM banks
   // Reads take the bank, and a waiting write goes in the next clock that
-  // leaves its bank free, source 0 first.
+  // leaves its bank free, source 0 first. The write word is chosen without
+  // the read, which keeps the grant off the write data.
   logic  [1:0] bank_read;
   logic  [1:0] bank_write;
-  addr_t       bank_addr  [2];
-  word_t       bank_wdata [2];
-  word_t       bank_rdata [2];
+  addr_t       bank_addr    [2];
+  word_t       bank_wdata   [2];
+  word_t       bank_rdata   [2];
+
+  logic  [1:0] write_wanted;
+  logic  [1:0] write_source;
 
   always_comb begin
     write_taken = '0;
     for (int b = 0; b < 2; b++) begin
-      bank_read[b]  = read_pair || (read_centre && (tap_centre.bank == 1'(b)));
-      bank_write[b] = 1'b0;
-      bank_wdata[b] = pending_word_q[0];
-      if (read_centre) begin
-        bank_addr[b] = tap_centre.addr;
-      end else if (tap_a.bank == 1'(b)) begin
-        bank_addr[b] = tap_a.addr;
-      end else begin
-        bank_addr[b] = tap_b.addr;
-      end
-      if (!bank_read[b] && !flush_i) begin
-        for (int k = 0; k < SOURCES; k++) begin
-          if (pending_q[k] && (pending_at_q[k].bank == 1'(b)) && !bank_write[b]) begin
-            bank_write[b]  = 1'b1;
-            bank_addr[b]   = pending_at_q[k].addr;
-            bank_wdata[b]  = pending_word_q[k];
-            write_taken[k] = 1'b1;
-          end
+      bank_read[b]    = read_pair || (read_centre && (taps.centre.bank == 1'(b)));
+      write_wanted[b] = 1'b0;
+      write_source[b] = 1'b0;
+      for (int k = SOURCES - 1; k >= 0; k--) begin
+        if (pending_q[k] && (pending_at_q[k].bank == 1'(b))) begin
+          write_wanted[b] = 1'b1;
+          write_source[b] = 1'(k);
         end
+      end
+      bank_write[b] = write_wanted[b] && !bank_read[b];
+      bank_wdata[b] = pending_word_q[write_source[b]];
+      bank_addr[b]  = pending_at_q[write_source[b]].addr;
+      if (read_centre && bank_read[b]) begin
+        bank_addr[b] = taps.centre.addr;
+      end else if (bank_read[b]) begin
+        bank_addr[b] = (taps.a.bank == 1'(b)) ? taps.a.addr : taps.b.addr;
+      end
+      if (bank_write[b]) begin
+        write_taken[write_source[b]] = 1'b1;
       end
     end
   end
@@ -403,15 +448,15 @@ module mbt_halfband_engine
       fetch_zero_b_q     <= 1'b0;
       fetch_coef_q       <= '0;
     end else begin
-      fetch_valid_q      <= point.valid && !flush_i;
+      fetch_valid_q      <= point_valid && !flush_i;
       fetch_first_q      <= (point.step == '0);
       fetch_last_q       <= (point.step == LAST_STEP);
       fetch_quadrature_q <= point.lane[0];
       fetch_step_q       <= point.step;
       fetch_tag_q        <= '{stage: point.stage, lane: point.lane};
-      fetch_bank_a_q     <= read_centre ? tap_centre.bank : tap_a.bank;
-      fetch_zero_a_q     <= read_centre ? zero_centre : zero_a;
-      fetch_zero_b_q     <= read_centre || zero_b;
+      fetch_bank_a_q     <= read_centre ? taps.centre.bank : taps.a.bank;
+      fetch_zero_a_q     <= read_centre ? taps.zero_centre : taps.zero_a;
+      fetch_zero_b_q     <= read_centre || taps.zero_b;
       fetch_coef_q       <= mbt_decim_coefs::HB_COEF[CENTRE];
       for (int j = 0; j < PAIRS; j++) begin
         if (point.step == STEP_W'(j)) begin
@@ -421,33 +466,45 @@ module mbt_halfband_engine
     end
   end
 
-  // Read stage, taps in registers
-  word_t              word_a;
-  word_t              word_b;
-  logic               read_valid_q;
-  logic               read_first_q;
-  logic               read_last_q;
-  logic               read_quadrature_q;
-  logic  [STEP_W-1:0] read_step_q;
-  tag_t               read_tag_q;
-  coef_t              read_coef_q;
-  word_t              read_a_q;
-  word_t              read_b_q;
+  // Read stage
+  // Both pair sums are split at bit 8, the lower parts added here behind the
+  // RAM and the upper parts in the next clock, so neither clock holds a
+  // 24-bit carry.
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = DATA_W - LOW_W;
+
+  typedef struct packed {
+    logic [LOW_W:0]           low;
+    logic signed [HIGH_W-1:0] high_a;
+    logic signed [HIGH_W-1:0] high_b;
+  } split_sum_t;
+
+  word_t                   word_a;
+  word_t                   word_b;
+  logic                    read_valid_q;
+  logic                    read_first_q;
+  logic                    read_last_q;
+  logic                    read_quadrature_q;
+  logic       [STEP_W-1:0] read_step_q;
+  tag_t                    read_tag_q;
+  coef_t                   read_coef_q;
+  split_sum_t              read_in_phase_q;
+  split_sum_t              read_quadrature_sum_q;
 
   assign word_a = fetch_zero_a_q ? '0 : bank_rdata[fetch_bank_a_q];
   assign word_b = fetch_zero_b_q ? '0 : bank_rdata[!fetch_bank_a_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q      <= 1'b0;
-      read_first_q      <= 1'b0;
-      read_last_q       <= 1'b0;
-      read_quadrature_q <= 1'b0;
-      read_step_q       <= '0;
-      read_tag_q        <= '0;
-      read_coef_q       <= '0;
-      read_a_q          <= '0;
-      read_b_q          <= '0;
+      read_valid_q          <= 1'b0;
+      read_first_q          <= 1'b0;
+      read_last_q           <= 1'b0;
+      read_quadrature_q     <= 1'b0;
+      read_step_q           <= '0;
+      read_tag_q            <= '0;
+      read_coef_q           <= '0;
+      read_in_phase_q       <= '0;
+      read_quadrature_sum_q <= '0;
     end else begin
       read_valid_q      <= fetch_valid_q && !flush_i;
       read_first_q      <= fetch_first_q;
@@ -457,20 +514,39 @@ module mbt_halfband_engine
       read_tag_q        <= fetch_tag_q;
       read_coef_q       <= fetch_coef_q;
       if (fetch_valid_q && !fetch_quadrature_q) begin
-        read_a_q <= word_a;
-        read_b_q <= word_b;
+        read_in_phase_q.low <= (LOW_W + 1)'(word_a[DATA_W+LOW_W-1:DATA_W])
+            + (LOW_W + 1)'(word_b[DATA_W+LOW_W-1:DATA_W]);
+        read_in_phase_q.high_a <= word_a[WORD_W-1:DATA_W+LOW_W];
+        read_in_phase_q.high_b <= word_b[WORD_W-1:DATA_W+LOW_W];
+        read_quadrature_sum_q.low <= (LOW_W + 1)'(word_a[LOW_W-1:0])
+            + (LOW_W + 1)'(word_b[LOW_W-1:0]);
+        read_quadrature_sum_q.high_a <= word_a[DATA_W-1:LOW_W];
+        read_quadrature_sum_q.high_b <= word_b[DATA_W-1:LOW_W];
       end
     end
   end
 
-  // Pair sums
+  // Pair sums, upper parts
   // The quadrature sums of an in-phase lane wait six clocks for their lane.
-  logic signed [DATA_W:0] quadrature_q[STEPS];
+  logic signed [DATA_W:0] in_phase_sum;
+  logic signed [DATA_W:0] quadrature_sum;
+  logic signed [DATA_W:0] quadrature_q   [STEPS];
   logic                   pre_valid_q;
   logic                   pre_first_q;
   logic                   pre_last_q;
   logic signed [DATA_W:0] pre_sum_q;
   coef_t                  pre_coef_q;
+
+  assign in_phase_sum = {
+    (HIGH_W + 1)'(read_in_phase_q.high_a) + (HIGH_W + 1)'(read_in_phase_q.high_b)
+        + (HIGH_W + 1)'(read_in_phase_q.low[LOW_W]),
+    read_in_phase_q.low[LOW_W-1:0]
+  };
+  assign quadrature_sum = {
+    (HIGH_W + 1)'(read_quadrature_sum_q.high_a) + (HIGH_W + 1)'(read_quadrature_sum_q.high_b)
+        + (HIGH_W + 1)'(read_quadrature_sum_q.low[LOW_W]),
+    read_quadrature_sum_q.low[LOW_W-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,19 +563,15 @@ module mbt_halfband_engine
       pre_first_q <= read_first_q;
       pre_last_q  <= read_last_q;
       pre_coef_q  <= read_coef_q;
-      if (read_quadrature_q) begin
-        for (int i = 0; i < STEPS; i++) begin
-          if (read_step_q == STEP_W'(i)) begin
+      pre_sum_q   <= in_phase_sum;
+      for (int i = 0; i < STEPS; i++) begin
+        if (read_step_q == STEP_W'(i)) begin
+          if (read_quadrature_q) begin
             pre_sum_q <= quadrature_q[i];
+          end else if (read_valid_q) begin
+            quadrature_q[i] <= quadrature_sum;
           end
         end
-      end else begin
-        pre_sum_q <= (DATA_W + 1)'($signed(read_a_q[WORD_W-1:DATA_W])) +
-            (DATA_W + 1)'($signed(read_b_q[WORD_W-1:DATA_W]));
-      end
-      if (read_valid_q && !read_quadrature_q) begin
-        quadrature_q[read_step_q] <= (DATA_W + 1)'($signed(read_a_q[DATA_W-1:0])) +
-            (DATA_W + 1)'($signed(read_b_q[DATA_W-1:0]));
       end
     end
   end
@@ -563,15 +635,17 @@ module mbt_halfband_engine
   end
 
   // Output routing
+  logic out_ready;
   logic out_valid;
   logic to_next;
 
-  assign out_valid = round_valid && !flush_i && !(|flush_shadow_q);
+  assign out_ready = round_valid && !(|flush_shadow_q);
+  assign out_valid = out_ready && !flush_i;
   assign feedback_stage = tag_q[TAG_DELAY-1].stage;
-  assign to_next = (32'(feedback_stage) + 1) < 32'(active_i);
+  assign to_next = (32'(feedback_stage) + 1) < 32'(active_q);
 
   always_comb begin
-    feedback.valid = out_valid && to_next;
+    feedback.valid = out_ready && to_next;
     feedback.lane  = tag_q[TAG_DELAY-1].lane;
     feedback.data  = round_data;
     lane_o.valid   = out_valid && !to_next;
@@ -609,9 +683,9 @@ module mbt_halfband_engine
     `MBT_ASSERT(hb_read_before_write_a, !read_pending_hazard[k], clk_i, rst_ni)
   end
 
-  `MBT_ASSERT(hb_pair_banks_a, read_pair |-> (tap_a.bank != tap_b.bank), clk_i, rst_ni)
+  `MBT_ASSERT(hb_pair_banks_a, read_pair |-> (taps.a.bank != taps.b.bank), clk_i, rst_ni)
   `MBT_ASSERT(hb_one_grant_a, $onehot0(grant), clk_i, rst_ni)
-  `MBT_ASSERT(hb_active_range_a, 32'(active_i) <= STAGES, clk_i, rst_ni)
+  `MBT_ASSERT(hb_active_range_a, 32'(active_q) <= STAGES, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(hb_out_valid_known_a, lane_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -42,6 +42,19 @@ module mbt_prog_fir
     end
   end
 
+  // The last phase of a decimation cycle is registered to keep the
+  // configuration off the RAM address path. It changes only with a flush, and
+  // the first trigger after one is at least one input instant later.
+  logic [FIR_DECIM_W-1:0] last_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_phase_q <= '0;
+    end else begin
+      last_phase_q <= decim - 1'b1;
+    end
+  end
+
   // Input pairing and pending writes
   logic  [   LANE_W-1:0] expected_q;
   data_t                 held_re_q;
@@ -63,7 +76,7 @@ module mbt_prog_fir
   logic [FIR_DECIM_W-1:0] phase_q;
   logic                   trigger;
 
-  assign trigger = complete && (phase_q == decim - 1'b1);
+  assign trigger = complete && (phase_q == last_phase_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,27 +194,26 @@ module mbt_prog_fir
 
   assign read_slot = point_base - SLOT_W'(point_tap);
 
-  // Reads take the port, and a waiting write goes in the next free clock
+  // Reads take the port, and a waiting write goes in the next free clock.
+  // The write word is chosen without the read, which keeps the trigger off
+  // the write data.
   always_comb begin
     write_taken = '0;
     for (int r = 0; r < 2; r++) begin
       ram_read[r]  = point_valid && (point_channel[1] == 1'(r));
-      ram_write[r] = 1'b0;
-      ram_addr[r]  = {point_channel[0], read_slot};
-      ram_wdata[r] = pending_word_q[2*r];
-      if (!ram_read[r]) begin
-        if (pending_q[2*r]) begin
-          ram_write[r]     = 1'b1;
-          ram_addr[r]      = {1'b0, pending_slot_q[2*r]};
-          ram_wdata[r]     = pending_word_q[2*r];
-          write_taken[2*r] = 1'b1;
-        end else if (pending_q[2*r+1]) begin
-          ram_write[r]       = 1'b1;
-          ram_addr[r]        = {1'b1, pending_slot_q[2*r+1]};
-          ram_wdata[r]       = pending_word_q[2*r+1];
-          write_taken[2*r+1] = 1'b1;
-        end
+      ram_write[r] = !ram_read[r] && (pending_q[2*r] || pending_q[2*r+1]);
+      if (pending_q[2*r]) begin
+        ram_wdata[r] = pending_word_q[2*r];
+        ram_addr[r]  = {1'b0, pending_slot_q[2*r]};
+      end else begin
+        ram_wdata[r] = pending_word_q[2*r+1];
+        ram_addr[r]  = {1'b1, pending_slot_q[2*r+1]};
       end
+      if (ram_read[r]) begin
+        ram_addr[r] = {point_channel[0], read_slot};
+      end
+      write_taken[2*r]   = ram_write[r] && pending_q[2*r];
+      write_taken[2*r+1] = ram_write[r] && !pending_q[2*r];
     end
   end
 
@@ -220,15 +232,19 @@ module mbt_prog_fir
   end
 
   // Read stage
+  // The coefficient select runs from the tap counter, and the start of a pass
+  // only picks the oldest tap at its end.
+  coef_t running_coef;
   coef_t tap_coef;
 
   always_comb begin
-    tap_coef = '0;
+    running_coef = '0;
     for (int k = 0; k < FIR_TAPS; k++) begin
-      if (point_tap == TAP_W'(k)) begin
-        tap_coef = coef_i[k];
+      if (tap_q == TAP_W'(k)) begin
+        running_coef = coef_i[k];
       end
     end
+    tap_coef = start ? coef_i[FIR_TAPS-1] : running_coef;
   end
 
   logic                  read_valid_q;
