@@ -1,9 +1,9 @@
 // Pipelined multiply-accumulate for the decimation engines. PRODUCTS products
-// of 18 x 25 bits per valid clock are reduced to carry-save form, then added
-// into one 48-bit accumulator that also stays in carry-save form, so neither
-// stage holds a carry chain. After the last product the sum is resolved in
-// two 24-bit chunks. With INTERLEAVE above one, that many sums are built in
-// turn in a ring. The sum leaves four clocks after its last product.
+// of 18 x 25 bits per valid clock are reduced to carry-save form and added
+// into one 48-bit accumulator that stays in carry-save form, so neither stage
+// holds a carry chain. After the last product the sum is resolved in two
+// 24-bit chunks and leaves four clocks after that product. With INTERLEAVE
+// above one, that many sums are built in turn in a ring.
 module mbt_decim_mac #(
     parameter  int unsigned PRODUCTS   = 1,
     parameter  int unsigned INTERLEAVE = 1,
@@ -39,7 +39,7 @@ module mbt_decim_mac #(
 
   // Partial products
   // The data sign bit is flipped, which makes every row a plain unsigned
-  // copy, and the rows of coefficient bit 17 are negated. A correction that
+  // copy, and the row of coefficient bit 17 is negated. A correction that
   // depends on the coefficient alone restores the signed product:
   // c * d = sum(rows) - c * 2^24 + c[17] (mod 2^48). This keeps the data
   // sign bit off the wide sign extension, whose fan-out set the clock.
