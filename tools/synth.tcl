@@ -130,7 +130,12 @@ if {[llength $blocks] > 0} {
 set time_data_pins_only 1
 read_sdc $sdc_file
 
-synthesize -effort $effort
+# The inner stages guide the equivalence check of a layout (SYN_STAGES)
+set synthesize_options [list -effort $effort]
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  lappend synthesize_options -stages $::env(SYN_STAGES)
+}
+synthesize {*}$synthesize_options
 
 # Reports
 # Every figure of the summary is read back from a report or a query. One that

@@ -33,3 +33,32 @@ ifeq ($(SIM),team)
 export MBT_SIM_BUILD := true
 export MBT_SIM_RUN := poppy sim -F {bench_f} --top {top} --seed {seed}
 endif
+
+# Layout, unit by unit: synthesis with the inner stages kept for the
+# equivalence check, then the stock flow with the router as its OpenROAD.
+# LAYOUT_UNITS (in the Makefile) gives unit:top:file-list for each unit.
+PNR_BUILD := build/pnr
+PNR_CORES ?= 4
+layout_top = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
+layout_list = $(word 3,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
+LAYOUT_NAMES := $(foreach unit,$(LAYOUT_UNITS),$(firstword $(subst :, ,$(unit))))
+
+pnr: $(addprefix pnr-,$(LAYOUT_NAMES))
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_BUILD)/,$(LAYOUT_NAMES))
+
+# Synthesis ends with 1 where its own timing estimate misses, which layout
+# may still close, so only a 2 (a report or constraint it cannot read) stops.
+$(addprefix pnr-,$(LAYOUT_NAMES)): pnr-%:
+	rm -rf $(PNR_BUILD)/$*
+	mkdir -p $(PNR_BUILD)/$*/syn
+	SYN_STAGES=$(PNR_BUILD)/$*/syn/stages TMPDIR=/tmp \
+	  gatesyn --run-record $(PNR_BUILD)/$*/syn/run.json tools/synth.tcl \
+	    $(call layout_top,$*) "rtl/common/common.f rtl/$(call layout_list,$*)/$(call layout_list,$*).f" \
+	    syn/mbt_top.sdc $(PNR_BUILD)/$*/syn $(ASAP7_LIB_DIR) $(SYN_THREADS) $(SYN_EFFORT) \
+	    > $(PNR_BUILD)/$*/syn/synth.log 2>&1; test $$? -le 1
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
+	  PNR_ROOT=$(CURDIR) PNR_UNIT=$* PNR_TOP=$(call layout_top,$*) \
+	  PNR_NETLIST=$(CURDIR)/$(PNR_BUILD)/$*/syn/$(call layout_top,$*).v \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)/$*
