@@ -548,6 +548,16 @@ of A (about 0.87 per interval for alpha = 1/4). No interval mean of the NCO
 rate word enters, so a short interval no longer passes the rate steps of a
 single loop update to the estimate.
 
+The bound takes the interval means as the carrier plus white noise, so it
+holds only once the loop has settled. ``LOCK_DWELL`` must therefore cover the
+loop's own transient after the handover. Every qualifying interval moves v
+by ``beta e``, so a loop frequency that still swings by D over the first
+intervals after the dwell can add up to about ``beta D / Ti`` to the held
+rate, which is 300 Hz/s for D = 10 Hz at Ti = 1.024 ms and beta = 1/32. The
+transient of the second-order loop decays as ``exp(-zeta wn t)``, so four
+time constants are enough. For example, a 10 Hz loop with zeta = 0.707 has
+``wn = 18.9 rad/s`` and needs about 0.3 s, which is 4,700 updates of 64 us.
+
 Example at 1 MSPS with 1.024 ms intervals (I = 10), alpha = 1/4,
 beta = 1/32, a 10 Hz third-order loop at 70 dB-Hz: the phase noise is
 0.001 rad, ``sz = sqrt(2) 0.001 / (2 pi Ti) = 0.22 Hz``, so
