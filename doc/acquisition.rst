@@ -421,8 +421,8 @@ there is no interpolation at all, and a carrier between two bins is reported
 up to half a bin off before any verification error, so the half-bin
 detection target needs M of 1 or more. The line offset from the NCO is
 ``q = 64 (c - 512) + frac`` in 1/64 bin, that is ``q x bin_freq x 2^10`` in
-``freq_t`` units. Only a verification computes ``frac``, so a sweep step
-costs no more than before.
+``freq_t`` units. Only a verification computes ``frac``. A sweep step needs
+the metric alone.
 
 For example, with M = 1, K = 797, ``I - W_c = 7,970,000`` and the window
 ``S = (1,200, 30,000, 14,000)``, the floor is ``rho = 10,000`` and
@@ -683,7 +683,7 @@ Budgets
    * - Planning the next sweep or sideband step
      - 4, plus 4 for every sideband step skipped outside the span
    * - Offset product for an NCO write
-     - 31
+     - 32
    * - Handover wait before ``VERIFIED``
      - 64
 

@@ -379,7 +379,7 @@ module mbt_acq
   logic                     freq_busy;
   freq_t                    freq_sum;
 
-  assign product_run = (state_q == ST_PRODUCT) && !abort;
+  assign product_run = (state_q == ST_PRODUCT);
   assign sum_start   = nco_cmd_q.valid && nco_cmd_q.mode == NCO_ADD;
 
   mbt_acq_freq u_freq (

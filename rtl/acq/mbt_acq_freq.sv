@@ -23,7 +23,8 @@ module mbt_acq_freq
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = FREQ_W / CHUNK_W;
   localparam int unsigned SUM_CHUNK_W = 16;
 
   function automatic logic [2*FREQ_W-1:0] csa(
@@ -42,7 +43,7 @@ module mbt_acq_freq
   logic        [  FREQ_W-1:0] psum_q;
   logic        [  FREQ_W-1:0] pcarry_q;
   logic        [         4:0] mult_iter_q;
-  logic        [         1:0] final_phase_q;
+  logic        [         2:0] final_phase_q;
   logic                       final_carry_q;
   logic        [  FREQ_W-1:0] product_q;
   logic        [2*FREQ_W-1:0] mult_csa;
@@ -55,17 +56,11 @@ module mbt_acq_freq
   assign mult_term = !multiplier[0] ? '0 : mult_sign_step ? ~mcand_q : mcand_q;
   assign mult_csa = csa(psum_q, pcarry_q, mult_term);
 
-  always_comb begin
-    case (final_phase_q)
-      2'd0: final_sum = {1'b0, psum_q[CHUNK_W-1:0]} + {1'b0, pcarry_q[CHUNK_W-1:0]};
-      2'd1:
-      final_sum = {1'b0, psum_q[2*CHUNK_W-1:CHUNK_W]} + {1'b0, pcarry_q[2*CHUNK_W-1:CHUNK_W]}
-                  + (CHUNK_W + 1)'(final_carry_q);
-      default:
-      final_sum = (CHUNK_W + 1)'(psum_q[FREQ_W-1:2*CHUNK_W]) + (CHUNK_W + 1)'(pcarry_q[FREQ_W-1:2*CHUNK_W])
-                  + (CHUNK_W + 1)'(final_carry_q);
-    endcase
-  end
+  // The sum and carry words shift down a chunk per clock and the product
+  // shifts in from the top, so the final adder always takes the low chunk
+  // and no select sits on either side of it
+  assign final_sum = {1'b0, psum_q[CHUNK_W-1:0]} + {1'b0, pcarry_q[CHUNK_W-1:0]}
+      + (CHUNK_W + 1)'(final_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,31 +71,38 @@ module mbt_acq_freq
       mult_iter_q   <= '0;
       final_phase_q <= '0;
       final_carry_q <= 1'b0;
-      product_q     <= '0;
-    end else if (!run_i) begin
+    end else if (!run_i || abort_i) begin
       mcand_q       <= FREQ_W'(bin_freq_i);
       psum_q        <= '0;
       pcarry_q      <= '0;
       mult_iter_q   <= '0;
       final_phase_q <= '0;
+      final_carry_q <= 1'b0;
     end else if (32'(mult_iter_q) < MULT_W) begin
       mult_iter_q <= mult_iter_q + 1'b1;
       psum_q      <= mult_csa[2*FREQ_W-1:FREQ_W];
       pcarry_q    <= mult_csa[FREQ_W-1:0] | FREQ_W'(mult_sign_step && multiplier[0]);
       mcand_q     <= mcand_q << 1;
       mult_q      <= multiplier >>> 1;
-    end else if (final_phase_q != 2'd3) begin
+    end else if (32'(final_phase_q) < CHUNKS) begin
       final_phase_q <= final_phase_q + 1'b1;
       final_carry_q <= final_sum[CHUNK_W];
-      case (final_phase_q)
-        2'd0: product_q[CHUNK_W-1:0] <= final_sum[CHUNK_W-1:0];
-        2'd1: product_q[2*CHUNK_W-1:CHUNK_W] <= final_sum[CHUNK_W-1:0];
-        default: product_q[FREQ_W-1:2*CHUNK_W] <= final_sum[FREQ_W-2*CHUNK_W-1:0];
-      endcase
+      psum_q        <= psum_q >> CHUNK_W;
+      pcarry_q      <= pcarry_q >> CHUNK_W;
     end
   end
 
-  assign product_done_o = run_i && (final_phase_q == 2'd3);
+  // The chunks are written without regard to an abort, which keeps the
+  // control inputs off the adder. A later run writes every chunk again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_q <= '0;
+    end else if (run_i && 32'(mult_iter_q) == MULT_W && 32'(final_phase_q) < CHUNKS) begin
+      product_q <= {final_sum[CHUNK_W-1:0], product_q[FREQ_W-1:CHUNK_W]};
+    end
+  end
+
+  assign product_done_o = run_i && (32'(final_phase_q) == CHUNKS);
   assign product_o      = product_q;
 
   // ---------------------------------------------------------------------------
@@ -153,10 +155,11 @@ module mbt_acq_freq
   assign sum_busy_o = freq_busy_q;
   assign sum_o      = freq_sum_q;
 
-  `MBT_ASSERT(product_fresh_a,
-              run_i && !$past(run_i)
-              |-> mult_iter_q == '0 && final_phase_q == '0 && psum_q == '0 && pcarry_q == '0,
-              clk_i, rst_ni)
+  `MBT_ASSERT(
+      product_fresh_a,
+      run_i && !$past(run_i)
+      |-> mult_iter_q == '0 && final_phase_q == '0 && !final_carry_q && psum_q == '0 && pcarry_q == '0,
+      clk_i, rst_ni)
   `MBT_ASSERT(product_ends_a, product_done_o |-> 32'(mult_iter_q) == MULT_W, clk_i, rst_ni)
   `MBT_ASSERT(sum_not_restarted_a, sum_start_i |-> !freq_busy_q || abort_i, clk_i, rst_ni)
 

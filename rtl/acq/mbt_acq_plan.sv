@@ -64,13 +64,12 @@ module mbt_acq_plan
 
   // Sideband steps: origin +1, -1, +2, -2 ... +D, -D, inside the span
   logic        [         8:0] side_next_k;
-  logic        [OFFSET_W-1:0] side_next_magnitude;
+  logic        [OFFSET_W-1:0] side_grown;
   logic signed [ INDEX_W-1:0] origin_index;
 
   always_comb begin
     side_next_k = side_negative_i ? 9'(side_k_i) + 9'd1 : 9'(side_k_i);
-    side_next_magnitude = side_negative_i ? side_magnitude_i + OFFSET_W'(step_bins_i) :
-        side_magnitude_i;
+    side_grown = side_magnitude_i + OFFSET_W'(step_bins_i);
     origin_index = step_negative_i ? -$signed(INDEX_W'(step_index_i)) :
         $signed(INDEX_W'(step_index_i));
   end
@@ -81,7 +80,9 @@ module mbt_acq_plan
   logic                       plan_negative_q;
   logic        [OFFSET_W-1:0] plan_magnitude_q;
   logic        [         7:0] plan_side_k_q;
-  logic        [OFFSET_W-1:0] plan_side_magnitude_q;
+  logic        [OFFSET_W-1:0] plan_side_grown_q;
+  logic        [OFFSET_W-1:0] plan_side_kept_q;
+  logic        [OFFSET_W-1:0] plan_side_magnitude;
   logic                       plan_side_done_q;
   logic signed [ INDEX_W-1:0] plan_side_index_q;
   logic signed [OFFSET_W-1:0] plan_origin_q;
@@ -94,27 +95,32 @@ module mbt_acq_plan
   logic signed [  OFFSET_W:0] move_best_q;
   logic        [ INDEX_W-1:0] plan_side_distance;
 
+  // The step is added whether or not it is taken, and the choice is made after
+  // the register, which keeps the direction bit out of the adder
+  assign plan_side_magnitude = plan_side_up_q ? plan_side_grown_q : plan_side_kept_q;
+
   assign plan_side_distance = plan_side_index_q[INDEX_W-1] ? INDEX_W'(-plan_side_index_q) :
       INDEX_W'(plan_side_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_last_q           <= 1'b0;
-      plan_index_q          <= '0;
-      plan_negative_q       <= 1'b0;
-      plan_magnitude_q      <= '0;
-      plan_side_k_q         <= '0;
-      plan_side_magnitude_q <= '0;
-      plan_side_done_q      <= 1'b0;
-      plan_side_index_q     <= '0;
-      plan_origin_q         <= '0;
-      plan_side_up_q        <= 1'b0;
-      plan_offset_q         <= '0;
-      plan_side_offset_q    <= '0;
-      plan_in_span_q        <= 1'b0;
-      move_next_q           <= '0;
-      move_side_q           <= '0;
-      move_best_q           <= '0;
+      plan_last_q        <= 1'b0;
+      plan_index_q       <= '0;
+      plan_negative_q    <= 1'b0;
+      plan_magnitude_q   <= '0;
+      plan_side_k_q      <= '0;
+      plan_side_grown_q  <= '0;
+      plan_side_kept_q   <= '0;
+      plan_side_done_q   <= 1'b0;
+      plan_side_index_q  <= '0;
+      plan_origin_q      <= '0;
+      plan_side_up_q     <= 1'b0;
+      plan_offset_q      <= '0;
+      plan_side_offset_q <= '0;
+      plan_in_span_q     <= 1'b0;
+      move_next_q        <= '0;
+      move_side_q        <= '0;
+      move_best_q        <= '0;
     end else begin
       // Compare and step add
       plan_last_q <= last_step;
@@ -122,7 +128,8 @@ module mbt_acq_plan
       plan_negative_q <= next_negative;
       plan_magnitude_q <= next_magnitude;
       plan_side_k_q <= side_next_k[7:0];
-      plan_side_magnitude_q <= side_next_magnitude;
+      plan_side_grown_q <= side_grown;
+      plan_side_kept_q <= side_magnitude_i;
       plan_side_done_q <= side_next_k > 9'(sideband_steps_i);
       plan_side_index_q <= side_negative_i ? origin_index + $signed(
           INDEX_W'(side_next_k)
@@ -135,9 +142,9 @@ module mbt_acq_plan
       // Signed offsets
       plan_offset_q <= plan_negative_q ? -$signed(plan_magnitude_q) : $signed(plan_magnitude_q);
       plan_side_offset_q <= plan_side_up_q ? plan_origin_q + $signed(
-          plan_side_magnitude_q
+          plan_side_grown_q
       ) : plan_origin_q - $signed(
-          plan_side_magnitude_q
+          plan_side_kept_q
       );
       plan_in_span_q <= plan_side_distance <= INDEX_W'(span_i);
 
@@ -162,7 +169,7 @@ module mbt_acq_plan
   assign magnitude_o      = plan_magnitude_q;
   assign offset_o         = plan_offset_q;
   assign side_k_o         = plan_side_k_q;
-  assign side_magnitude_o = plan_side_magnitude_q;
+  assign side_magnitude_o = plan_side_magnitude;
   assign side_done_o      = plan_side_done_q;
   assign side_in_span_o   = plan_in_span_q;
   assign side_offset_o    = plan_side_offset_q;
