@@ -64,11 +64,13 @@ module mbt_prog_fir
   logic  [ CHANNELS-1:0] write_taken;
   logic  [CHANNEL_W-1:0] in_channel;
   logic                  in_quadrature;
+  logic                  last_lane;
   logic                  complete;
 
   assign in_channel = lane_i.lane[LANE_W-1:1];
   assign in_quadrature = lane_i.valid && lane_i.lane[0] && !flush_i;
-  assign complete = lane_i.valid && (lane_i.lane == LAST_LANE) && !flush_i;
+  assign last_lane = lane_i.valid && (lane_i.lane == LAST_LANE);
+  assign complete = last_lane && !flush_i;
 
   // Instant slots, fill count and phase
   logic [     SLOT_W-1:0] slot_q;
@@ -130,7 +132,9 @@ module mbt_prog_fir
   // Taps are read oldest first because later instants overwrite the oldest
   // slots of the circular buffer while a pass is still running.
   // The first read of a pass is in the clock of its trigger, and the
-  // counters hold the next read.
+  // counters hold the next read. A pass may start in the clock of a flush,
+  // which keeps the flush off the RAM address. The flush stops it and its
+  // first read is dropped.
   logic                 running_q;
   logic [    TAP_W-1:0] tap_q;
   logic [CHANNEL_W-1:0] channel_q;
@@ -143,7 +147,7 @@ module mbt_prog_fir
   logic [   SLOT_W-1:0] point_base;
   logic [   SLOT_W-1:0] point_limit;
 
-  assign start = trigger && !running_q;
+  assign start = last_lane && (phase_q == last_phase_q) && !running_q;
 
   always_comb begin
     if (start) begin
