@@ -391,11 +391,14 @@ the next input instant shifts in reads one entry further down, which lets the
 reads span up to two input instants.
 
 Both arrays are under 4,096 bits, so the RAM wrapper would keep them in flops
-anyway. Their rates also rule out a one-port RAM. The compensating FIR reads
-8 taps per clock. Halfband 1 needs 11 reads per lane output at 75 MS/s plus
-150 MS/s of writes, about 1.6 accesses per clock. Sharing the banks of
-halfbands 2 to 6 would not help, because both engines would need both banks
-in the same clocks for about three quarters of the time at R = 16.
+anyway, and their rates rule out a one-port RAM as well. The compensating FIR
+reads 8 taps per clock. Halfband 1 needs 11 reads per lane output at 75 MS/s
+plus 150 MS/s of writes, about 1.6 accesses per clock. With the word packing
+of halfbands 2 to 6 it would fit two banks of its own, but each would hold
+only 2,304 bits. Sharing the banks of halfbands 2 to 6 does not work either.
+Halfband 1 would read both banks in 24 of every 64 clocks at R = 16, at times
+set by its own input, and the shared engine cannot wait for it without
+changing its latency.
 
 The programmable FIR RAMs are circular buffers of 64 instants per channel.
 Taps older than the first instant after a flush are masked to zero instead of
@@ -452,15 +455,15 @@ its way to the next stage. Each holds an in-phase sample until its quadrature
 partner arrives and then one word for writing, with the first source first
 when both want one bank. A bank is never read for more than 6 clocks in a
 row, and a source delivers a word at most every 12 clocks (its lanes are 6
-clocks apart), so one word of buffer per source is enough. At R = 16 the
-engine is busy for 31 passes of 48 clocks in every 2,048 clocks, and a bank
-serves at most 24 reads and 8 writes in a pass.
+clocks apart), so one word of buffer per source is enough. At R = 16 and
+H = 6 the engine is busy for 31 passes of 48 clocks in every 2,048 clocks,
+and a bank serves at most 24 reads and 8 writes in a pass.
 
 A stage requests a pass in the clock in which the lane 7 of an odd instant
 reaches it, and the engine grants the lowest waiting stage whenever no pass
-runs. The first read is in the clock of the grant, so a pass started on an
-idle engine has the same timing as halfband 1, and passes follow each other
-with no gap.
+runs. The first read is in the clock of the grant, which hides the clock of
+RAM latency, so a pass started on an idle engine delivers its lanes with the
+same latency as halfband 1. Passes follow each other with no gap.
 
 The following cases are handled as stated.
 
