@@ -34,6 +34,25 @@ export MBT_SIM_BUILD := true
 export MBT_SIM_RUN := poppy sim -F {bench_f} --top {top} --seed {seed}
 endif
 
+# Formal harnesses in the simulator. FORMAL_SIM_RUNS (in the Makefile) gives
+# bench:seed or bench:seed:NAME=VALUE, the last a parameter of the testbench.
+# A run passes when it exits 0, reports no error and reaches its summary.
+FORMAL_SIM_BUILD := build/formal/sim
+
+formal-sim:
+	@mkdir -p $(FORMAL_SIM_BUILD)
+	@failed=0; \
+	for run in $(FORMAL_SIM_RUNS); do \
+	  IFS=: read -r bench seed param <<< "$$run"; \
+	  log=$(FORMAL_SIM_BUILD)/$$bench-$$seed$${param:+-$$param}.log; \
+	  poppy sim -F formal/sim/$$bench.f --top mbt_$${bench}_props_tb --seed $$seed \
+	    $${param:+-G $$param} > $$log 2>&1; status=$$?; \
+	  if [ $$status = 0 ] && grep -q "^covers:" $$log && ! grep -q "ERROR" $$log; then \
+	    echo "PASS $$run"; \
+	  else echo "FAIL $$run (see $$log)"; failed=$$((failed + 1)); fi; \
+	done; test $$failed = 0
+
+
 # Layout, unit by unit: synthesis with the inner stages kept for the
 # equivalence check, then the stock flow with the router as its OpenROAD.
 # LAYOUT_UNITS (in the Makefile) gives unit:top:file-list for each unit.
