@@ -70,7 +70,8 @@ Units
      - :doc:`interface`, :doc:`control`
    * - Shared
      - ``mbt_pkg``, ``mbt_ram_sp``, ``mbt_sync``, ``mbt_reset_sync``,
-       ``mbt_round_sat``, ``mbt_divider``
+       ``mbt_round_sat``, ``mbt_divider``, ``mbt_carry_save_tree``,
+       ``mbt_lane_delay``
      -
      -
 
