@@ -11,6 +11,9 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
     meas:mbt_meas:meas output:mbt_output:output regs:mbt_apb_regs:ctrl \
     sequencer:mbt_sequencer:ctrl nco_steer:mbt_nco_steer:ctrl
 
+# Layout, equivalence and gate-level runs, outside CI
+.PHONY: pnr eqcheck gl gl-netlist gl-reset gl-top
+
 include tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants coverage formal clean $(addprefix test-,$(BENCHES))

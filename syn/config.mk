@@ -25,6 +25,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Per-unit settings come first, so that the defaults below give way
+-include $(PNR_ROOT)/syn/pnr/$(PNR_UNIT).mk
+
 # Floorplan and placement defaults
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY_LB_ADDON ?= 0.10
@@ -35,5 +38,3 @@ export SETUP_SLACK_MARGIN ?= 0
 # Sign-off figures per corner, after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
 
-# Per-unit settings
--include $(PNR_ROOT)/syn/pnr/$(PNR_UNIT).mk
