@@ -120,8 +120,14 @@ read_rtl {*}$read_options {*}$sources
 # equivalence check can pair them.
 set_memory_limit 4096
 set_design_rules -same_polarity -no_loops
+# SYN_KEEP_PORTS keeps the blocks' ports as written, for the gate-level
+# bench, which reads them by name
 if {[llength $blocks] > 0} {
-  set_keep_hierarchy {*}$blocks
+  if {[info exists ::env(SYN_KEEP_PORTS)] && $::env(SYN_KEEP_PORTS) ne ""} {
+    set_keep_hierarchy -ports {*}$blocks
+  } else {
+    set_keep_hierarchy {*}$blocks
+  }
 }
 
 # Constraints

@@ -52,7 +52,6 @@ formal-sim:
 	  else echo "FAIL $$run (see $$log)"; failed=$$((failed + 1)); fi; \
 	done; test $$failed = 0
 
-
 # Layout, unit by unit: synthesis with the inner stages kept for the
 # equivalence check, then the stock flow with the router as its OpenROAD.
 # LAYOUT_UNITS (in the Makefile) gives unit:top:file-list for each unit.
@@ -81,3 +80,65 @@ $(addprefix pnr-,$(LAYOUT_NAMES)): pnr-%:
 	  PNR_NETLIST=$(CURDIR)/$(PNR_BUILD)/$*/syn/$(call layout_top,$*).v \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)/$*
+
+# Equivalence of each routed unit with its RTL. The checker refuses inputs in
+# its own folder, so they are copied one folder below it. Where the reference
+# holds an x (a default arm, an index past an end), the x is a don't-care of
+# the source and the job says so.
+EQ_BUILD := build/eq
+EQ_WALL ?= 3000
+EQ_MACROS := fakeram7_2048x39 fakeram7_128x64 fakeram_256x64
+EQ_LIBS = $(filter-out %FAKE.lib,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
+    $(foreach macro,$(EQ_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+comma := ,
+
+eqcheck: $(addprefix eqcheck-,$(LAYOUT_NAMES))
+
+$(addprefix eqcheck-,$(LAYOUT_NAMES)): eqcheck-%:
+	rm -rf $(EQ_BUILD)/$*
+	mkdir -p $(EQ_BUILD)/$*/in
+	cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/net.v
+	cp -r $(PNR_BUILD)/$*/syn/stages $(EQ_BUILD)/$*/in/stages
+	cd $(EQ_BUILD)/$* && gatesyn ref --top $(call layout_top,$*) -o in/ref.v --findings in/ref.findings \
+	  -D MBT_RAM_MACROS $(foreach macro,$(EQ_MACROS),--lib $(ASAP7_LIB_DIR)/$(macro).lib) -F $(CURDIR)/rtl/common/common.f \
+	  -F $(CURDIR)/rtl/$(call layout_list,$*)/$(call layout_list,$*).f > ref.log 2>&1
+	golden_x=free; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_BUILD)/$*/in/ref.findings; then golden_x=dont_care; fi; \
+	  printf '%s\n' "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(call layout_top,$*)'" "verilog_design2_top: '$(call layout_top,$*)'" \
+	  "liberty_files: [$(subst $() ,$(comma) ,$(strip $(EQ_LIBS)))]" \
+	  "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk_i']" \
+	  "hints: ['in/stages']" "threads: 2" "budget_wall_s: $(EQ_WALL)" "report_json: report.json" \
+	  > $(EQ_BUILD)/$*/job.yaml
+	cd $(EQ_BUILD)/$* && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  grep -h "Verdict" eqcheck.log; echo "$* eqcheck exit $$status"; test $$status = 0
+
+# Gate-level runs of the whole design in Poppy: reset from unknown register
+# values, and one test of the top-level bench (GL_TEST). The netlist keeps the
+# blocks' ports as written, because the top-level bench reads some of them.
+GL_BUILD := build/gl
+GL_TEST ?= main_lock_centre
+GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS = $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GL_CELL_DIR)/empty.v
+GL_SIM = poppy sim -nospecify --timescale 1ns/1ps $(GL_CELLS) $(CURDIR)/$(GL_BUILD)/net/mbt_top_gates.v
+
+gl: gl-reset gl-top
+
+gl-netlist:
+	rm -rf $(GL_BUILD)/syn $(GL_BUILD)/net
+	mkdir -p $(GL_BUILD)/syn $(GL_BUILD)/net
+	SYN_KEEP_PORTS=1 TMPDIR=/tmp gatesyn --run-record $(GL_BUILD)/syn/run.json tools/synth.tcl \
+	  $(TOP) $(FILELIST) syn/mbt_top.sdc $(GL_BUILD)/syn $(ASAP7_LIB_DIR) $(SYN_THREADS) $(SYN_EFFORT) \
+	  > $(GL_BUILD)/syn/synth.log 2>&1; test $$? -le 1
+	sed 's/^module $(TOP)(/module mbt_top_gates(/' $(GL_BUILD)/syn/$(TOP).v > $(GL_BUILD)/net/mbt_top_gates.v
+	grep -q '^module mbt_top_gates(' $(GL_BUILD)/net/mbt_top_gates.v
+
+gl-reset: gl-netlist
+	mkdir -p $(GL_BUILD)/reset
+	cd $(GL_BUILD)/reset && $(GL_SIM) -F $(CURDIR)/dv/gl/reset.f --top tb_gl_reset --seed 1 > sim.log 2>&1; \
+	  status=$$?; tail -3 sim.log; test $$status = 0 && grep -q '^TEST PASSED' sim.log
+
+gl-top: gl-netlist
+	$(PYTHON) dv/gl/run_top.py --test $(GL_TEST) --out $(GL_BUILD)/top/$(GL_TEST) -- \
+	  $(GL_SIM) -F $(CURDIR)/dv/gl/top.f --top tb_top --seed '{seed}'
