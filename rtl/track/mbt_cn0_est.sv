@@ -392,13 +392,18 @@ module mbt_cn0_est
     end
   end
 
-  logic [POWER_W-1:0] diff_addend;
+  // The addend is chosen a clock ahead and registered. S and D are settled by
+  // then, and D is the value that d_hold_q takes.
+  logic [POWER_W-1:0] diff_addend_q;
 
-  always_comb begin
-    diff_addend = '0;
-    if (step_q[0]) diff_addend = power_s;
-    if (step_q[1]) diff_addend = ~d_hold_q;
-    if (step_q[2]) diff_addend = POWER_W'(1);
+  always_ff @(posedge clk_i) begin
+    if (settle_q[2]) begin
+      diff_addend_q <= power_s;
+    end else if (step_q[0]) begin
+      diff_addend_q <= ~power_d;
+    end else begin
+      diff_addend_q <= POWER_W'(1);
+    end
   end
 
   mbt_wide_acc #(
@@ -409,7 +414,7 @@ module mbt_cn0_est
       .rst_ni   (rst_ni),
       .clear_i  (step_q[0]),
       .add_i    (|step_q[2:0]),
-      .addend_i (diff_addend),
+      .addend_i (diff_addend_q),
       .sum_o    (power_diff),
       .settled_o(diff_settled)
   );
@@ -447,11 +452,62 @@ module mbt_cn0_est
 
   logic signed [LAMBDA_W-1:0] log_signal_q;
   logic signed [LAMBDA_W-1:0] lambda_q;
-  logic signed [LAMBDA_W+TEN_LOG2_W:0] scaled_lambda_q;
   logic signed [LAMBDA_W+TEN_LOG2_W:0] scaled_lambda_qq;
   logic signed [LAMBDA_W-1:0] log_now;
 
   assign log_now = LAMBDA_W'({log_int, log_frac});
+
+  // lambda * 10 log10(2) over the two clocks before its use: the shifted
+  // copies of lambda for the set bits of the constant go through a carry-save
+  // tree in the first, and one prefix add finishes in the second. The
+  // multiply operator gives a ripple final add that misses the clock.
+  localparam int unsigned SCALED_W = LAMBDA_W + TEN_LOG2_W + 1;
+  localparam int unsigned TERMS = 7;
+  localparam int unsigned TERM_SHIFT[TERMS] = '{17, 16, 9, 7, 5, 1, 0};
+
+  logic [TERMS-1:0][SCALED_W-1:0] scaled_terms;
+  logic [SCALED_W-1:0] scaled_sum;
+  logic [SCALED_W-1:0] scaled_carry;
+  logic [SCALED_W-1:0] scaled_sum_q;
+  logic [SCALED_W-1:0] scaled_carry_q;
+  logic [SCALED_W-1:0] scaled_total;
+  logic unused_scaled_carry;
+
+  function automatic logic [TEN_LOG2_W-1:0] term_total();
+    logic [TEN_LOG2_W-1:0] total;
+    total = '0;
+    for (int term = 0; term < TERMS; term++) begin
+      total = total | (TEN_LOG2_W'(1) << TERM_SHIFT[term]);
+    end
+    return total;
+  endfunction
+
+  if (term_total() != TEN_LOG10_TWO) begin : g_term_check
+    $error("mbt_cn0_est: term shifts do not add up to the constant");
+  end
+
+  for (genvar term = 0; term < TERMS; term++) begin : g_term
+    assign scaled_terms[term] = SCALED_W'(lambda_q) << TERM_SHIFT[term];
+  end
+
+  mbt_carry_save_tree #(
+      .ROWS (TERMS),
+      .WIDTH(SCALED_W)
+  ) u_scaled_tree (
+      .rows_i (scaled_terms),
+      .sum_o  (scaled_sum),
+      .carry_o(scaled_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(SCALED_W)
+  ) u_scaled_add (
+      .a_i    (scaled_sum_q),
+      .b_i    (scaled_carry_q),
+      .carry_i(1'b0),
+      .sum_o  (scaled_total),
+      .carry_o(unused_scaled_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (step_q[11]) begin
@@ -460,8 +516,9 @@ module mbt_cn0_est
     if (step_q[12]) begin
       lambda_q <= log_signal_q - log_now;
     end
-    scaled_lambda_q  <= lambda_q * $signed({1'b0, TEN_LOG10_TWO});
-    scaled_lambda_qq <= scaled_lambda_q;
+    scaled_sum_q     <= scaled_sum;
+    scaled_carry_q   <= scaled_carry;
+    scaled_lambda_qq <= $signed(scaled_total);
   end
 
   // Add the bandwidth constant and limit to Q8.8
@@ -514,7 +571,7 @@ module mbt_cn0_est
   logic unused;
   assign unused = ^{set_i.index, set_i.flags, set_i.ch[3:1], block_re_settled, block_im_settled,
                     power_s_settled, power_d_settled, diff_settled, log_zero,
-                    scaled_lambda_qq[23:0]};
+                    d_hold_q[POWER_W-1:LOG_IN_W], scaled_lambda_qq[23:0]};
 
   // Spacing and settling
   logic [3:0] since_set_q;
@@ -531,7 +588,7 @@ module mbt_cn0_est
 
   `MBT_ASSERT(set_spacing_a, set_i.valid |-> since_set_q >= 4'(MIN_SPACING - 1), clk_i, rst_ni)
   `MBT_ASSERT(pair_settled_a, end_pair_q[1] |-> block_re_settled && block_im_settled, clk_i, rst_ni)
-  `MBT_ASSERT(power_settled_a, step_q[0] |-> power_s_settled && power_d_settled, clk_i, rst_ni)
+  `MBT_ASSERT(power_settled_a, settle_q[2] |-> power_s_settled && power_d_settled, clk_i, rst_ni)
   `MBT_ASSERT(diff_settled_a, step_q[5] |-> diff_settled, clk_i, rst_ni)
   `MBT_ASSERT(one_result_a, settle_q[2] |-> step_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(log_in_order_a, log_done |-> step_q[11] || step_q[12], clk_i, rst_ni)

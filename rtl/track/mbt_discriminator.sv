@@ -184,6 +184,21 @@ module mbt_discriminator
   assign index   = phase[23:14];
   assign entry   = index[8] ? ~index[7:0] : index[7:0];
 
+  // Frequency error as a prefix add, because the ripple subtract behind the
+  // empty select misses the clock
+  logic [23:0] difference;
+  logic        unused_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_difference (
+      .a_i    (phase),
+      .b_i    (~prev_phase_q),
+      .carry_i(1'b1),
+      .sum_o  (difference),
+      .carry_o(unused_carry)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
@@ -207,7 +222,7 @@ module mbt_discriminator
       end
       if (current) begin
         phase_o      <= phase;
-        freq_o       <= phase - prev_phase_q;
+        freq_o       <= $signed(difference);
         freq_valid_o <= prev_valid_q && prev_log2_q == angle_tag.sum_log2;
         sum_log2_o   <= angle_tag.sum_log2;
         mode_o       <= angle_tag.mode;

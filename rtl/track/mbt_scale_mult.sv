@@ -158,21 +158,54 @@ module mbt_scale_mult #(
     end
   end
 
+  // Each chunk compresses its four addends to two with carry-save rows and
+  // ends in one prefix add, because the plain three-operand add misses the
+  // clock.
+  localparam int unsigned TOTAL_W = CHUNK_W + 2;
+
+  logic [CHUNKS-1:0][TOTAL_W-1:0] chunk_total;
+
+  for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
+    logic [TOTAL_W-1:0] base_addend;
+    logic [TOTAL_W-1:0] outer_addend;
+    logic [TOTAL_W-1:0] middle_addend;
+    logic [TOTAL_W-1:0] carry_in;
+    logic [TOTAL_W-1:0] sum_1;
+    logic [TOTAL_W-1:0] carry_1;
+    logic [TOTAL_W-1:0] sum_2;
+    logic [TOTAL_W-1:0] carry_2;
+    logic               unused_carry;
+
+    assign base_addend = TOTAL_W'(clear_q[i] ? '0 : chunk_q[i]);
+    assign outer_addend = TOTAL_W'(outer_q[i*CHUNK_W+:CHUNK_W]);
+    assign middle_addend = TOTAL_W'(middle_q[i*CHUNK_W+:CHUNK_W]);
+    assign carry_in = (i == 0 || clear_q[i]) ? '0 : TOTAL_W'(carry_q[(i+CHUNKS-1)%CHUNKS]);
+
+    assign sum_1 = base_addend ^ outer_addend ^ middle_addend;
+    assign carry_1 = ((base_addend & outer_addend) | (base_addend & middle_addend)
+        | (outer_addend & middle_addend)) << 1;
+    assign sum_2 = sum_1 ^ carry_1 ^ carry_in;
+    assign carry_2 = ((sum_1 & carry_1) | (sum_1 & carry_in) | (carry_1 & carry_in)) << 1;
+
+    mbt_prefix_add #(
+        .WIDTH(TOTAL_W)
+    ) u_add (
+        .a_i    (sum_2),
+        .b_i    (carry_2),
+        .carry_i(1'b0),
+        .sum_o  (chunk_total[i]),
+        .carry_o(unused_carry)
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_q <= '0;
       carry_q <= '0;
     end else begin
       for (int i = 0; i < CHUNKS; i++) begin
-        logic [CHUNK_W+1:0] total;
-        logic [CHUNK_W-1:0] base;
-        logic [        1:0] carry_in;
-        base = clear_q[i] ? '0 : chunk_q[i];
-        carry_in = (i == 0 || clear_q[i]) ? 2'd0 : carry_q[i-1];
-        total = (CHUNK_W + 2)'(base) + (CHUNK_W + 2)'(outer_q[i*CHUNK_W+:CHUNK_W])
-            + (CHUNK_W + 2)'(middle_q[i*CHUNK_W+:CHUNK_W]) + (CHUNK_W + 2)'(carry_in);
-        chunk_q[i] <= total[CHUNK_W-1:0];
-        carry_q[i] <= (i == CHUNKS - 1) ? 2'd0 : total[CHUNK_W+1:CHUNK_W];
+        chunk_q[i] <= chunk_total[i][CHUNK_W-1:0];
+        carry_q[i] <= (i == CHUNKS - 1) ? 2'd0 : chunk_total[i][CHUNK_W+1:CHUNK_W];
       end
     end
   end
