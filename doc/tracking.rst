@@ -272,11 +272,10 @@ Second order. The loop has no rate state. The first PLL update takes its ramp
 advance at the rate the FLL left, which keeps the frequency continuous, and
 then clears rho and rho_w, so the NCO stops ramping at the write. During the
 handover only the FLL frequency term is added. The FLL rate estimate is never
-kept, because its noise is large against what a narrow second-order loop can
-carry: a 50 Hz FLL at 40 dB-Hz leaves a rate with about 330 Hz/s RMS of noise,
-which is a static error of 0.9 turn in a 10 Hz second-order loop. A true
-Doppler rate r then gives the usual static phase error ``r / wn^2`` turn (wn
-in rad/s), so the second-order loop serves carriers whose rate stays within
+kept, because the noise of a wide FLL's rate can be far larger than the rate a
+narrow second-order loop can carry (78 Hz/s for 10 Hz, see `Loop limits`_). A
+true Doppler rate r then gives the usual static phase error ``r / wn^2`` turn
+(wn in rad/s), so the second-order loop serves carriers whose rate stays within
 its hold-in limit in `Loop limits`_.
 
 During the handover the FLL gains act on the PLL's update period, so the FLL's
