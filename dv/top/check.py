@@ -564,6 +564,15 @@ def check_records(opts, out, epochs):
         print(f"transition records {seen}")
         if expected.get("transitions_prefix"):
             seen = seen[:len(wanted)]
+        if expected.get("rejections_allowed"):
+            # candidates in noise that verification rejects leave SEARCH as it was
+            kept = []
+            for move in seen:
+                if move == (2, 1) and kept and kept[-1] == (1, 2):
+                    kept.pop()
+                else:
+                    kept.append(move)
+            seen = kept
         if seen != wanted:
             failures.append(f"transition records {seen}, model {wanted}")
     if "carrier_freq" in expected:

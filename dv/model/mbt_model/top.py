@@ -741,6 +741,7 @@ def seq_expectations(name, scenario):
             "drift_rate_hz_s": int(DRIFT_RATE_HZ_S),
             "drift_clocks": DRIFT_CLOCKS,
             "dark_clocks": DARK_INTERVALS * interval,
+            "rejections_allowed": bool(scenario.get("dark")),
             "dump_clocks": dump,
             "hold_freq_tolerance_hz": 20.0,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
