@@ -35,6 +35,9 @@ export TNS_END_PERCENT ?= 100
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
+# Hold repair with a wider buffer budget, after the clock tree
+export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/hold.tcl
+
 # Sign-off figures per corner, after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
 
