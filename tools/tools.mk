@@ -54,11 +54,14 @@ formal-sim:
 
 # Layout, unit by unit: synthesis with the inner stages kept for the
 # equivalence check, then the stock flow with the router as its OpenROAD.
+# The RTL is copied first, because it can change while a layout runs, and
+# the equivalence check must read the same text as synthesis.
 # LAYOUT_UNITS (in the Makefile) gives unit:top:file-list for each unit.
 PNR_BUILD := build/pnr
 PNR_CORES ?= 4
 layout_top = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
 layout_list = $(word 3,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
+layout_files = $(foreach list,$(subst +, ,$(call layout_list,$(1))),rtl/$(list)/$(list).f)
 LAYOUT_NAMES := $(foreach unit,$(LAYOUT_UNITS),$(firstword $(subst :, ,$(unit))))
 
 pnr: $(addprefix pnr-,$(LAYOUT_NAMES))
@@ -69,9 +72,11 @@ pnr: $(addprefix pnr-,$(LAYOUT_NAMES))
 $(addprefix pnr-,$(LAYOUT_NAMES)): pnr-%:
 	rm -rf $(PNR_BUILD)/$*
 	mkdir -p $(PNR_BUILD)/$*/syn
+	{ git rev-parse --short HEAD; git status --short rtl; } > $(PNR_BUILD)/$*/rtl_commit.txt
+	cp -r rtl $(PNR_BUILD)/$*/rtl
 	SYN_STAGES=$(PNR_BUILD)/$*/syn/stages TMPDIR=/tmp \
 	  gatesyn --run-record $(PNR_BUILD)/$*/syn/run.json tools/synth.tcl \
-	    $(call layout_top,$*) "rtl/common/common.f rtl/$(call layout_list,$*)/$(call layout_list,$*).f" \
+	    $(call layout_top,$*) "$(addprefix $(PNR_BUILD)/$*/,rtl/common/common.f $(call layout_files,$*))" \
 	    syn/mbt_top.sdc $(PNR_BUILD)/$*/syn $(ASAP7_LIB_DIR) $(SYN_THREADS) $(SYN_EFFORT) \
 	    > $(PNR_BUILD)/$*/syn/synth.log 2>&1; test $$? -le 1
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -100,8 +105,8 @@ $(addprefix eqcheck-,$(LAYOUT_NAMES)): eqcheck-%:
 	cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/net.v
 	cp -r $(PNR_BUILD)/$*/syn/stages $(EQ_BUILD)/$*/in/stages
 	cd $(EQ_BUILD)/$* && gatesyn ref --top $(call layout_top,$*) -o in/ref.v --findings in/ref.findings \
-	  -D MBT_RAM_MACROS $(foreach macro,$(EQ_MACROS),--lib $(ASAP7_LIB_DIR)/$(macro).lib) -F $(CURDIR)/rtl/common/common.f \
-	  -F $(CURDIR)/rtl/$(call layout_list,$*)/$(call layout_list,$*).f > ref.log 2>&1
+	  -D MBT_RAM_MACROS $(foreach macro,$(EQ_MACROS),--lib $(ASAP7_LIB_DIR)/$(macro).lib) \
+	  $(foreach list,rtl/common/common.f $(call layout_files,$*),-F $(CURDIR)/$(PNR_BUILD)/$*/$(list)) > ref.log 2>&1
 	golden_x=free; \
 	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_BUILD)/$*/in/ref.findings; then golden_x=dont_care; fi; \
 	  printf '%s\n' "input_paths:" \
