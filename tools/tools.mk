@@ -55,7 +55,9 @@ formal-sim:
 # Layout, unit by unit: synthesis with the inner stages kept for the
 # equivalence check, then the stock flow with the router as its OpenROAD.
 # The RTL is copied first, because it can change while a layout runs, and
-# the equivalence check must read the same text as synthesis.
+# the equivalence check must read the same text as synthesis. The flow is
+# started without this make's flags, as it does not run in parallel, so make
+# -j3 pnr lays out three units at a time.
 # LAYOUT_UNITS (in the Makefile) gives unit:top:file-list for each unit.
 PNR_BUILD := build/pnr
 PNR_CORES ?= 4
@@ -79,7 +81,7 @@ $(addprefix pnr-,$(LAYOUT_NAMES)): pnr-%:
 	    $(call layout_top,$*) "$(addprefix $(PNR_BUILD)/$*/,rtl/common/common.f $(call layout_files,$*))" \
 	    syn/mbt_top.sdc $(PNR_BUILD)/$*/syn $(ASAP7_LIB_DIR) $(SYN_THREADS) $(SYN_EFFORT) \
 	    > $(PNR_BUILD)/$*/syn/synth.log 2>&1; test $$? -le 1
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
 	  PNR_ROOT=$(CURDIR) PNR_UNIT=$* PNR_TOP=$(call layout_top,$*) \
 	  PNR_NETLIST=$(CURDIR)/$(PNR_BUILD)/$*/syn/$(call layout_top,$*).v \
@@ -123,7 +125,9 @@ $(addprefix eqcheck-,$(LAYOUT_NAMES)): eqcheck-%:
 # values, and one test of the top-level bench (GL_TEST). The netlist keeps the
 # blocks' ports as written, because the top-level bench reads some of them.
 GL_BUILD := build/gl
-GL_TEST ?= main_lock_centre
+# main_lock_centre runs 6.7 million clocks, some two hours of Poppy at gate
+# level, so the default is the shortest top test on the signal path
+GL_TEST ?= main_enable_abort
 GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GL_CELL_DIR)/empty.v
 GL_SIM = poppy sim -nospecify --timescale 1ns/1ps $(GL_CELLS) $(CURDIR)/$(GL_BUILD)/net/mbt_top_gates.v
