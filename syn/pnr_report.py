@@ -64,6 +64,11 @@ def unit_row(folder):
         raise Missing(f"{unit}: the layout did not reach GDS")
     figures = signoff_figures(reports / "6_signoff.rpt")
     figures["drc"] = drc_count(reports, logs)
+    lines = read_text(folder / "rtl_commit.txt").splitlines()
+    if not lines or not lines[0].strip():
+        raise Missing(f"{folder / 'rtl_commit.txt'} names no commit")
+    edited = len([line for line in lines[1:] if line.strip()])
+    figures["rtl"] = lines[0].strip() + (f" with {edited} edited RTL files" if edited else "")
     return figures
 
 
@@ -76,6 +81,7 @@ def main():
     print("{:<11}{:>9}{:>10}{:>8}{:>10}{:>9}{:>10}{:>9}{:>6}{:>10}".format(*header))
     missing = False
     misses = []
+    commits = []
     for argument in sys.argv[1:]:
         folder = Path(argument)
         try:
@@ -88,6 +94,7 @@ def main():
             folder.name, row["cells"], row["area"], row["utilization"],
             row["setup WC"], row["hold WC"], row["setup BC"], row["hold BC"],
             row["drc"], row["unrouted"]))
+        commits.append((folder.name, row["rtl"]))
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 if row[f"{check} {corner}"] < 0:
@@ -96,6 +103,8 @@ def main():
             misses.append(f"{folder.name}: {row['drc']} DRC violations")
         if row["unrouted"] > 0:
             misses.append(f"{folder.name}: {row['unrouted']:.0f} unrouted nets")
+    for folder, rtl in commits:
+        print(f"{folder}: RTL of commit {rtl}")
     for miss in misses:
         print(f"missed: {miss}")
     if missing:
