@@ -340,10 +340,15 @@ Every engine uses the same multiply-accumulate (``mbt_decim_mac``), which
 accepts one product per multiplier every clock. In its first register stage
 each 18 x 25 product is reduced to a sum word and a carry word by a tree of
 full adders (``mbt_carry_save_tree``, shared with the front end). The sign bit
-of the data is flipped so that every partial product is a plain unsigned row,
-and a correction that depends only on the coefficient, -c x 2^24 + c[17], is
-reduced beside it. This keeps the data sign bit off a 48-bit sign extension,
-whose fan-out would otherwise set the clock.
+of the data is flipped, so the data word reads as the unsigned value
+u = d + 2^24 and every partial product is a plain unsigned row. The row of
+coefficient bit 17, which weighs -2^17, is inverted bit by bit (all 48 bits),
+which gives -(u x 2^17) - 1 modulo 2^48. The rows therefore sum to
+c x d + c x 2^24 - c[17], and a correction that depends only on the
+coefficient, -c x 2^24 + c[17], is reduced beside them. For example, with
+c = -1 and d = 0 the rows sum to 2^24 - 1 and the correction to -2^24 + 1.
+This keeps the data sign bit off a 48-bit sign extension, whose fan-out would
+otherwise set the clock.
 
 In the second stage the product words, the correction words and the
 accumulator are added in another carry-save tree. The accumulator therefore
