@@ -346,7 +346,7 @@ coefficient bit 17, which weighs -2^17, is inverted bit by bit (all 48 bits),
 which gives -(u x 2^17) - 1 modulo 2^48. The rows therefore sum to
 c x d + c x 2^24 - c[17], and a correction that depends only on the
 coefficient, -c x 2^24 + c[17], is reduced beside them. For example, with
-c = -1 and d = 0 the rows sum to 2^24 - 1 and the correction to -2^24 + 1.
+c = -1 and d = 0 the rows sum to -2^24 - 1 and the correction to 2^24 + 1.
 This keeps the data sign bit off a 48-bit sign extension, whose fan-out would
 otherwise set the clock.
 
