@@ -16,7 +16,7 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants coverage formal clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -46,7 +46,14 @@ test-long:
 
 FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover
 
-# Proofs run side by side; a proof that fails, errs or is left undecided fails the target
+# Harness testbenches in the simulator, as bench:seed[:parameter=value]
+FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2 axis_tx:3 \
+    record_stream:1 record_stream:2 record_stream:3 sequencer:12 sequencer:14 \
+    sequencer:1:SETTING_MAX=2 sequencer:3:SETTING_MAX=2 sequencer:1:SETTING_MAX=3 \
+    sequencer:3:SETTING_MAX=3
+
+# Proofs run side by side and the harness testbenches after them. A proof that
+# fails, errs or is left undecided fails the target, as does a failed run.
 formal:
 	@mkdir -p build/formal
 	@for proof in $(FORMAL_PROOFS); do \
@@ -58,7 +65,9 @@ formal:
 	  if [ "$$(cat build/formal/$$proof.rc)" = 0 ] && grep -q "DONE (PASS, rc=0)" build/formal/$$proof.log; then \
 	    echo "PASS $$proof"; passed=$$((passed + 1)); \
 	  else echo "FAIL $$proof (see build/formal/$$proof.log)"; failed=$$((failed + 1)); fi; \
-	done; echo "$$passed passed, $$failed failed"; test $$failed = 0
+	done; echo "$$passed passed, $$failed failed"; \
+	$(MAKE) --no-print-directory formal-sim || failed=$$((failed + 1)); \
+	test $$failed = 0
 
 coverage:
 	$(PYTHON) dv/coverage.py $(BENCHES)
