@@ -28,27 +28,24 @@ module mbt_wide_acc #(
 
   assign carry_into = {carry_q[CHUNKS-2:0], 1'b0};
 
-  // A clear selects the addend after the add rather than zeroing the state
-  // before it, so that a late clear does not pass through the carry network.
   for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
+    logic [CHUNK_W-1:0] base;
     logic [CHUNK_W-1:0] addend;
-    logic [CHUNK_W-1:0] total;
-    logic               total_carry;
+    logic               carry_in;
 
-    assign addend = add_i ? addend_i[i*CHUNK_W+:CHUNK_W] : '0;
+    assign base     = clear_i ? '0 : chunk_q[i];
+    assign addend   = add_i ? addend_i[i*CHUNK_W+:CHUNK_W] : '0;
+    assign carry_in = clear_i ? 1'b0 : carry_into[i];
 
     mbt_prefix_add #(
         .WIDTH(CHUNK_W)
     ) u_add (
-        .a_i    (chunk_q[i]),
+        .a_i    (base),
         .b_i    (addend),
-        .carry_i(carry_into[i]),
-        .sum_o  (total),
-        .carry_o(total_carry)
+        .carry_i(carry_in),
+        .sum_o  (chunk_sum[i]),
+        .carry_o(chunk_carry[i])
     );
-
-    assign chunk_sum[i]   = clear_i ? addend : total;
-    assign chunk_carry[i] = !clear_i && total_carry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
