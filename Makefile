@@ -16,7 +16,7 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants mutants-equiv coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -74,6 +74,11 @@ coverage:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+# Surviving planted faults proved equivalent, each proof also run on faults
+# that are not equivalent, which it must reject
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/prove.py
 
 clean:
 	rm -rf build

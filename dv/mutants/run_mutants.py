@@ -69,6 +69,7 @@ def main():
             if line and not line.startswith("#"):
                 mutant, reason = line.split("\t", 1)
                 waived[mutant] = reason
+    proved = {path.stem for path in (HERE / "equiv").glob("*.eqy")}
     print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
@@ -77,6 +78,8 @@ def main():
             if state != "KILLED":
                 if row["id"] in waived:
                     note = f" (waived: {waived[row['id']]})"
+                elif row["id"] in proved and state == "SURVIVED":
+                    note = f" (equivalent: dv/mutants/equiv/{row['id']}.eqy, make mutants-equiv)"
                 else:
                     bad += 1
             print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}")
