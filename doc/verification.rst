@@ -45,11 +45,12 @@ Benches
      - ``mbt_track``, ``mbt_agc``
      - FLL pull-in, handover, second-order lock, continuous first write after
        an owner change, integrator saturation, lock detector, AGC step and
-       freeze, the loop rate output, PLL entry from the FLL with no handover
-       and with the longest one for both orders (static carrier and a
-       40 Hz/s ramp), cycle slips on a 5 kHz/s ramp and on a rate step in the
-       handover, and the RMS phase error against the square root of
-       Bn/(C/N0). Fed at loop rate with a behavioural NCO.
+       freeze, the loop rate output and its writes dropped by a hold or a
+       load, PLL entry from the FLL with no handover and with the longest one
+       for both orders (static carrier and a 40 Hz/s ramp), cycle slips on a
+       5 kHz/s ramp and on a rate step in the handover, and the RMS phase
+       error against the square root of Bn/(C/N0) for both orders. Fed at
+       loop rate with a behavioural NCO.
    * - ``track_long``
      - ``mbt_track``
      - The phase-error target over runs long enough to measure the RMS error
@@ -78,8 +79,9 @@ Benches
        scintillation, estimates seeded at verification, a held ramp that
        reaches either tracking limit, loss and recovery counts held through a
        search and cleared by a seed (also one in the clock of a C/N0 result),
-       and the first qualifying interval after the lock dwell with the rate of
-       the third-order loop or the seed, against the held-rate bound.
+       a stop in HOLDOVER before its load is written, and the first
+       qualifying interval after the lock dwell with the rate of the
+       third-order loop or the seed, against the held-rate bound.
    * - ``meas``
      - ``mbt_meas``
      - Channel-0 power over 60 dB, a channel 35 dB below channel 0,

@@ -177,7 +177,6 @@ def compare(settings, expected_results, expected_updates, results, updates, time
 
 def check_loads(settings, samples, ticks, updates, interval_ends, loads, snapshots, report):
     rises = [n for n in range(1, len(samples)) if samples[n]["hold"] and not samples[n - 1]["hold"]]
-    report.expect(len(loads) == len(rises), f"{len(loads)} loads for {len(rises)} hold rises")
     windows = []
     for k, end in enumerate(interval_ends):
         if k < len(updates):
@@ -189,6 +188,19 @@ def check_loads(settings, samples, ticks, updates, interval_ends, loads, snapsho
                                      for begin, stop in windows):
             n += 1
         return n
+
+    # a hold that falls before its load can leave drops the load
+    stopped = []
+    for rise in rises:
+        fall = next((n for n in range(rise, len(samples)) if not samples[n]["hold"]), None)
+        write = first_free(rise, 0)
+        if fall is not None and write < len(ticks) and \
+                samples[fall]["cycle"] <= ticks[write]["cycle"] + model.HOLD_LATENCY:
+            stopped.append(rise)
+    rises = [rise for rise in rises if rise not in stopped]
+    if stopped:
+        print(f"{len(stopped)} HOLDOVER visits end before their load can be written")
+    report.expect(len(loads) == len(rises), f"{len(loads)} loads for {len(rises)} hold rises")
 
     for load, rise in zip(loads, rises):
         k = load["tick"]
@@ -544,6 +556,14 @@ def main():
     elif args.test in ("reacquire_seed", "seed_on_result"):
         check_reseed(args.test, settings, truth, transitions, results, seeds, ends, updates,
                      timeline, report)
+    elif args.test == "stop_in_hold":
+        stop = truth["stop"]
+        visit = [t for t in transitions if t[0] == stop and t[2] == 3]
+        report.expect(bool(visit), "no HOLDOVER visit at the stop")
+        report.expect(not any(l["tick"] >= stop for l in loads),
+                      "a load was written after the stop")
+        print(f"stop_in_hold: HOLDOVER at sample {stop} for one sample, "
+              f"{sum(1 for l in loads if l['tick'] >= stop)} loads after it")
     elif args.test in ("rate_third", "rate_second"):
         check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:

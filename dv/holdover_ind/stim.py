@@ -289,6 +289,17 @@ def rate_second(seed, rng):
     return rate_after_lock(seed, rng, 0)
 
 
+def stop_in_hold(seed, rng):
+    # HOLDOVER lasts one loop sample and the sequencer stops, so the load that was
+    # armed is never written. A new seed then starts over.
+    settings, scenario = tracked(seed, rng, 12.0, 2000.0)
+    stop = scenario.index(6.0) + 300
+    scenario.events[stop] = 3
+    scenario.events[stop + 1] = 4
+    scenario.events[scenario.index(7.0)] = 1
+    return settings, scenario, {"stop": stop}
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -305,6 +316,7 @@ TESTS = {
     "seed_on_result": seed_on_result,
     "rate_third": rate_third,
     "rate_second": rate_second,
+    "stop_in_hold": stop_in_hold,
 }
 
 

@@ -14,7 +14,8 @@ module tb_holdover_ind;
     SEQ_MODEL_FLL,
     SEQ_MODEL_PLL,
     SEQ_MODEL_HOLD,
-    SEQ_MODEL_REACQ
+    SEQ_MODEL_REACQ,
+    SEQ_MODEL_IDLE
   } model_state_e;
 
   logic clk = 1'b0;
@@ -357,6 +358,12 @@ module tb_holdover_ind;
         seed_next = event_code[n] == 1;
         seed_on_result = event_code[n] == 2;
         enter(SEQ_MODEL_FLL, n);
+      end else if (event_code[n] == 3) begin
+        // HOLDOVER for one loop sample, then a stop before the load can be written
+        hold_entries++;
+        enter(SEQ_MODEL_HOLD, n);
+      end else if (event_code[n] == 4) begin
+        enter(SEQ_MODEL_IDLE, n);
       end else begin
         case (state)
           SEQ_MODEL_FLL:
@@ -426,6 +433,7 @@ module tb_holdover_ind;
       case (state)
         SEQ_MODEL_FLL, SEQ_MODEL_PLL: owner <= OWNER_TRACK;
         SEQ_MODEL_HOLD: owner <= OWNER_HOLDOVER;
+        SEQ_MODEL_IDLE: owner <= OWNER_HOST;
         default: owner <= OWNER_ACQ;
       endcase
       // the third-order loop's rate state, with every few PLL samples
