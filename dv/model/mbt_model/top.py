@@ -604,6 +604,11 @@ def loop_words(order, pll_bn, fll_bn, sum_log2):
 # intervals, one interval to declare loss or recovery, and a lock dwell of
 # four updates so that intervals qualify soon after lock.
 HOLD_LOCK_DWELL = 4
+# With 32 sub-block pairs an interval of noise alone reads up to about
+# 40 dB-Hz (f_loop / 2^(b+1) = 45 dB-Hz times a spread of 0.35), so the
+# reset thresholds of 30 and 33 dB-Hz would see loss and recovery in noise.
+# The thresholds sit 10 dB above that and 20 dB below the 70 dB-Hz carrier.
+HOLD_LOSS_DBHZ = 50.0
 HOLD_REACQ_LIMIT = 2
 HOLD_NARROW_STEPS = 1
 DRIFT_RATE_HZ_S = 1.0e6
@@ -616,6 +621,9 @@ def holdover_settings(values, timeout):
     values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=HOLD_SUB_LOG2,
                                   INTERVAL_LOG2=HOLD_INTERVAL_LOG2, BW_DB=q88(bw))
     values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=timeout)
+    values["HOLD_THRESH"] = regs.pack("HOLD_THRESH", LOSS_THRESH=q88(HOLD_LOSS_DBHZ),
+                                      RECOVERY_THRESH=q88(HOLD_LOSS_DBHZ + 3.0))
+    values["HOLD_QUALIFY"] = regs.pack("HOLD_QUALIFY", QUALIFY_THRESH=q88(HOLD_LOSS_DBHZ + 5.0))
     values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
     values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=HOLD_REACQ_LIMIT)
     values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=HOLD_NARROW_STEPS)
