@@ -139,7 +139,7 @@ counts the clocks, loop samples and tracking updates of every visit.
        frequency with zero rate and no further write, no event record and no
        measurement record holding samples from before the stop.
    * - ``seq_verify_timeout``
-     - Verification over eight spectra with a ``VERIFY_TIMEOUT`` of 0 and 1:
+     - Verification over four spectra with a ``VERIFY_TIMEOUT`` of 0 and 1:
        VERIFY lasts no loop sample and exactly 1,024 loop samples, then a new
        search. The reset timeout then lets the line verify.
    * - ``seq_holdover``
