@@ -5,10 +5,10 @@ TOP := mbt_top
 FILELIST := rtl/mbt.f
 BENCHES := frontend decim track acq holdover holdover_ind meas output top
 
-# Units laid out one at a time, as unit:top:file list, outside CI
+# Units laid out one at a time, as unit:top:file lists (joined by +), outside CI
 LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_track:track \
-    agc:mbt_agc:track cn0:mbt_cn0_est:track acq:mbt_acq:acq holdover:mbt_holdover:holdover \
-    meas:mbt_meas:meas output:mbt_output:output regs:mbt_apb_regs:ctrl \
+    agc:mbt_agc:track cn0:mbt_cn0_est:track acq:mbt_acq:acq holdover:mbt_holdover:track+holdover \
+    meas:mbt_meas:track+meas output:mbt_output:output regs:mbt_apb_regs:ctrl \
     sequencer:mbt_sequencer:ctrl nco_steer:mbt_nco_steer:ctrl
 
 # Layout, equivalence and gate-level runs, outside CI
