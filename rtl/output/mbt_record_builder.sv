@@ -105,8 +105,9 @@ module mbt_record_builder
   logic                      header_reject_q;
   logic                      admitted;
   logic                      refused_admit;
-  logic       [   DropW-1:0] drop_base;
-  logic       [   DropW-1:0] drop_next         [DropChoices];
+  logic       [   DropW-1:0] kept_next         [DropChoices];
+  logic       [         2:0] queue_drops;
+  logic       [   DropW-1:0] drop_count_d;
   logic       [         2:0] drops_now;
   logic       [        63:0] header_beat;
   logic       [        63:0] time_beat;
@@ -277,17 +278,28 @@ module mbt_record_builder
   end
 
   // Sequence, drops and the reject flag
-  assign drops_now = 3'(refused[0]) + 3'(refused[1]) + 3'(refused[2]) + 3'(refused[3])
-      + 3'(refused_admit);
-  assign drop_base = admitted ? '0 : drop_count_q;
+  assign queue_drops = 3'(refused[0]) + 3'(refused[1]) + 3'(refused[2]) + 3'(refused[3]);
+  assign drops_now   = queue_drops + 3'(refused_admit);
 
-  // Every possible new count is formed beside the trigger logic, and the number
-  // of drops only selects one, because the triggers come late from the ports.
+  // The kept count plus every possible number of drops is formed from the
+  // register alone. The queue drops then pick a sum, and the admission result,
+  // which comes last through the FIFO's room check on the head record, only
+  // chooses between that sum, the next one and a restart from the queue drops.
   always_comb begin
     for (int k = 0; k < DropChoices; k++) begin
       logic [DropW:0] sum;
-      sum          = {1'b0, drop_base} + (DropW + 1)'(k);
-      drop_next[k] = sum[DropW] ? '1 : sum[DropW-1:0];
+      sum          = {1'b0, drop_count_q} + (DropW + 1)'(k);
+      kept_next[k] = sum[DropW] ? '1 : sum[DropW-1:0];
+    end
+  end
+
+  always_comb begin
+    if (admitted) begin
+      drop_count_d = DropW'(queue_drops);
+    end else if (refused_admit) begin
+      drop_count_d = kept_next[queue_drops+3'd1];
+    end else begin
+      drop_count_d = kept_next[queue_drops];
     end
   end
 
@@ -301,7 +313,7 @@ module mbt_record_builder
       header_reject_q   <= 1'b0;
       record_drop_o     <= 1'b0;
     end else begin
-      drop_count_q  <= drop_next[drops_now];
+      drop_count_q  <= drop_count_d;
       reject_seen_q <= pps_reject_i || (reject_seen_q && !admitted);
       record_drop_o <= (drops_now != '0);
       if (admitted) begin
