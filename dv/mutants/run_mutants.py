@@ -69,20 +69,33 @@ def main():
             if line and not line.startswith("#"):
                 mutant, reason = line.split("\t", 1)
                 waived[mutant] = reason
-    proved = {path.stem for path in (HERE / "equiv").glob("*.eqy")}
+    # The equivalence proofs run beside the simulations; a survivor counts as
+    # equivalent only if its proof passed in this run
+    proofs = subprocess.Popen([sys.executable, str(HERE / "equiv" / "prove.py")], cwd=ROOT,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
     bad = 0
+    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-        for row, state in pool.map(run, chosen):
-            note = ""
-            if state != "KILLED":
-                if row["id"] in waived:
-                    note = f" (waived: {waived[row['id']]})"
-                elif row["id"] in proved and state == "SURVIVED":
-                    note = f" (equivalent: dv/mutants/equiv/{row['id']}.eqy, make mutants-equiv)"
-                else:
-                    bad += 1
-            print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}")
+        results = list(pool.map(run, chosen))
+    proof_log, _ = proofs.communicate()
+    print(proof_log, end="")
+    proved = set()
+    if proofs.returncode == 0:
+        proved = {line.split()[1] for line in proof_log.splitlines()
+                  if line.startswith("PASS M")}
+    else:
+        print("the equivalence proofs failed, so no survivor counts as equivalent")
+    for row, state in results:
+        note = ""
+        if state != "KILLED":
+            if row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            elif row["id"] in proved and state == "SURVIVED":
+                note = f" (equivalent: dv/mutants/equiv/{row['id']}.eqy, proved in this run)"
+            else:
+                bad += 1
+        print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}")
     killed = len(chosen) - bad
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
