@@ -36,6 +36,7 @@ module mbt_fft #(
   localparam int unsigned BF2_W = DATA_W + 2;
   localparam int unsigned TW_W = 18;
   localparam int unsigned TW_CHUNK = 6;
+  localparam int unsigned DATA_PIECES = 3;
   localparam int unsigned PROD_W = 40;
   localparam int unsigned LOW_W = 20;
   localparam int unsigned HIGH_W = PROD_W - LOW_W;
@@ -109,37 +110,55 @@ module mbt_fft #(
     };
   endfunction
 
+  // Signed table and its negation, so that no negation follows the read
+  localparam int unsigned TW_ENTRIES = 257;
+
+  typedef logic signed [TW_W-1:0] twiddle_table_t[TW_ENTRIES];
+
+  function automatic twiddle_table_t signed_table(input bit negate);
+    for (int r = 0; r < TW_ENTRIES; r++) begin
+      signed_table[r] = negate ? -TW_W'(mbt_acq_tables::TWIDDLE_COS[r])
+                               : TW_W'(mbt_acq_tables::TWIDDLE_COS[r]);
+    end
+  endfunction
+
+  localparam twiddle_table_t TW_POSITIVE = signed_table(1'b0);
+  localparam twiddle_table_t TW_NEGATIVE = signed_table(1'b1);
+
   function automatic twiddle_t twiddle_lookup(input twiddle_index_t index);
-    logic [16:0] near;
-    logic [16:0] far;
+    logic signed [TW_W-1:0] near;
+    logic signed [TW_W-1:0] far;
+    logic signed [TW_W-1:0] neg_near;
+    logic signed [TW_W-1:0] neg_far;
     logic signed [TW_W-1:0] cos_value;
     logic signed [TW_W-1:0] sin_value;
     logic signed [TW_W-1:0] neg_sin_value;
     // Addresses run 0 to 256, so the ninth bit selects the last entry alone
-    near = index.near_address[8] ? mbt_acq_tables::TWIDDLE_COS[256]
-                                 : mbt_acq_tables::TWIDDLE_COS[{1'b0, index.near_address[7:0]}];
-    far  = index.far_address[8] ? mbt_acq_tables::TWIDDLE_COS[256]
-                                : mbt_acq_tables::TWIDDLE_COS[{1'b0, index.far_address[7:0]}];
+    near = index.near_address[8] ? TW_POSITIVE[256] : TW_POSITIVE[{1'b0, index.near_address[7:0]}];
+    far = index.far_address[8] ? TW_POSITIVE[256] : TW_POSITIVE[{1'b0, index.far_address[7:0]}];
+    neg_near = index.near_address[8] ? TW_NEGATIVE[256]
+                                     : TW_NEGATIVE[{1'b0, index.near_address[7:0]}];
+    neg_far = index.far_address[8] ? TW_NEGATIVE[256] : TW_NEGATIVE[{1'b0, index.far_address[7:0]}];
     case (index.quadrant)
       2'd0: begin
-        cos_value     = TW_W'(near);
-        sin_value     = TW_W'(far);
-        neg_sin_value = -TW_W'(far);
+        cos_value     = near;
+        sin_value     = far;
+        neg_sin_value = neg_far;
       end
       2'd1: begin
-        cos_value     = -TW_W'(far);
-        sin_value     = TW_W'(near);
-        neg_sin_value = -TW_W'(near);
+        cos_value     = neg_far;
+        sin_value     = near;
+        neg_sin_value = neg_near;
       end
       2'd2: begin
-        cos_value     = -TW_W'(near);
-        sin_value     = -TW_W'(far);
-        neg_sin_value = TW_W'(far);
+        cos_value     = neg_near;
+        sin_value     = neg_far;
+        neg_sin_value = far;
       end
       default: begin
-        cos_value     = TW_W'(far);
-        sin_value     = -TW_W'(near);
-        neg_sin_value = TW_W'(near);
+        cos_value     = far;
+        sin_value     = neg_near;
+        neg_sin_value = near;
       end
     endcase
     twiddle_lookup = '{cos_value: cos_value, sin_value: sin_value, neg_sin_value: neg_sin_value};
@@ -309,21 +328,24 @@ module mbt_fft #(
   // Butterfly
   // ---------------------------------------------------------------------------
   tag_t                        read_tag_q;
-  logic signed    [DATA_W-1:0] x_re_q        [4];
-  logic signed    [DATA_W-1:0] x_im_q        [4];
+  logic signed    [DATA_W-1:0] x_re_q        [          4];
+  logic signed    [DATA_W-1:0] x_im_q        [          4];
   logic                        bf1_go_q;
   logic           [       7:0] bf1_group_q;
-  bf1_t                        a_q           [4];
+  bf1_t                        a_q           [          4];
   logic                        bf2_go_q;
   logic           [       7:0] bf2_group_q;
-  bf2_t                        y_q           [4];
-  twiddle_index_t              feed_index_q  [4];
+  bf2_t                        y_q           [          4];
+  twiddle_index_t              feed_index_q  [          4];
   twiddle_index_t              next_index_q;
   logic           [       7:0] feed_group_q;
   logic                        feed_active_q;
   logic           [       1:0] feed_point_q;
-  twiddle_t                    twiddle_q;
-  logic signed    [  TW_W-1:0] cos_copy_q;
+  // One twiddle register per data piece, and the imaginary products take the
+  // cosine from a copy of their own. The copies are kept apart in synthesis so
+  // that no twiddle bit drives more than one piece array.
+  (* keep *)twiddle_t                    twiddle_q     [DATA_PIECES];
+  (* keep *)logic signed    [  TW_W-1:0] cos_copy_q    [DATA_PIECES];
 
   // Twiddle exponent for output point p: d(p) x base, d = (0, 2, 1, 3)
   function automatic logic [9:0] point_exponent(input logic [1:0] point, input logic [7:0] base);
@@ -354,10 +376,10 @@ module mbt_fft #(
       feed_group_q  <= '0;
       feed_active_q <= 1'b0;
       feed_point_q  <= '0;
-      twiddle_q     <= '0;
+      twiddle_q     <= '{default: '0};
       // The copy resets to a different value so that synthesis does not
       // merge it back into twiddle_q. The reset value is never used.
-      cos_copy_q    <= '1;
+      cos_copy_q    <= '{default: '1};
     end else begin
       // Read returns
       read_tag_q <= '{valid: run_read && !abort_i, point: slot[1:0], group: frame[7:0]};
@@ -393,15 +415,15 @@ module mbt_fft #(
         y_q[3].re    <= BF2_W'(a_q[2].re) - BF2_W'(a_q[3].im);
         y_q[3].im    <= BF2_W'(a_q[2].im) + BF2_W'(a_q[3].re);
         feed_group_q <= bf2_group_q;
-        twiddle_q    <= twiddle_lookup(twiddle_index('0));
-        cos_copy_q   <= twiddle_lookup(twiddle_index('0)).cos_value;
+        twiddle_q    <= '{default: twiddle_lookup(twiddle_index('0))};
+        cos_copy_q   <= '{default: twiddle_lookup(twiddle_index('0)).cos_value};
         for (int unsigned p = 1; p < 4; p++) begin
           feed_index_q[p] <= twiddle_index(point_exponent(2'(p), bf2_base));
         end
         next_index_q <= twiddle_index(point_exponent(2'd1, bf2_base));
       end else if (feed_active_q) begin
-        twiddle_q    <= twiddle_lookup(next_index_q);
-        cos_copy_q   <= twiddle_lookup(next_index_q).cos_value;
+        twiddle_q    <= '{default: twiddle_lookup(next_index_q)};
+        cos_copy_q   <= '{default: twiddle_lookup(next_index_q).cos_value};
         next_index_q <= feed_index_q[feed_point_q+2'd2];
       end
 
@@ -427,7 +449,6 @@ module mbt_fft #(
   // twiddle chunks), so every piece is a short array with a short carry chain.
   // The eighteen pieces of a component meet in a carry-save tree, and a
   // two-chunk add finishes it, so no adder is wider than 20 bits.
-  localparam int unsigned DATA_PIECES = 3;
   localparam int unsigned TW_PIECES = 3;
   localparam int unsigned PIECES = DATA_PIECES * TW_PIECES;
   localparam int unsigned DATA_PIECE_W = 7;
@@ -436,8 +457,6 @@ module mbt_fft #(
   localparam int unsigned LEVELS = 6;
   localparam int LEVEL_TERMS[LEVELS+1] = '{18, 12, 8, 6, 4, 3, 2};
 
-  // The imaginary products take the cosine from their own copy, which halves
-  // the fan-out of every cosine bit into the piece arrays.
   bf2_t feed_y;
   assign feed_y = y_q[feed_point_q];
 
@@ -554,10 +573,10 @@ module mbt_fft #(
       pp_tag_q <= '{valid: feed_active_q && !abort_i, point: feed_point_q, group: feed_group_q};
       for (int unsigned d = 0; d < DATA_PIECES; d++) begin
         for (int unsigned k = 0; k < TW_PIECES; k++) begin
-          pp_q[0][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q.cos_value, d, k);
-          pp_q[1][d*TW_PIECES+k] <= piece_product(feed_y.im, twiddle_q.sin_value, d, k);
-          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_y.im, cos_copy_q, d, k);
-          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q.neg_sin_value, d, k);
+          pp_q[0][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q[d].cos_value, d, k);
+          pp_q[1][d*TW_PIECES+k] <= piece_product(feed_y.im, twiddle_q[d].sin_value, d, k);
+          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_y.im, cos_copy_q[d], d, k);
+          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q[d].neg_sin_value, d, k);
         end
       end
 
