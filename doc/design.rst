@@ -71,7 +71,7 @@ Units
    * - Shared
      - ``mbt_pkg``, ``mbt_ram_sp``, ``mbt_sync``, ``mbt_reset_sync``,
        ``mbt_round_sat``, ``mbt_divider``, ``mbt_carry_save_tree``,
-       ``mbt_lane_delay``
+       ``mbt_lane_delay``, ``mbt_prefix_add``
      -
      -
 

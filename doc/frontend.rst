@@ -470,7 +470,7 @@ Module                               Property
                                      delay when its job uses it
 ``mbt_sincos``                       ``s1`` and ``c1`` lie in 0 to 2^21 - 16, and
                                      the negated residual angle equals ``-dr``
-``mbt_frontend_prefix_add``          every sum equals ``a + b + carry`` (an
+``mbt_prefix_add``                   every sum equals ``a + b + carry`` (an
                                      immediate assertion, since the adder has no
                                      clock)
 ===================================  ==============================================

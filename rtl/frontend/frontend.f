@@ -1,5 +1,4 @@
 mbt_sine_table.sv
-mbt_frontend_prefix_add.sv
 mbt_nco.sv
 mbt_sincos.sv
 mbt_carry_save_mult.sv

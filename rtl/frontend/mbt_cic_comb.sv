@@ -173,7 +173,7 @@ module mbt_cic_comb
   for (genvar n = 0; n < 5; n++) begin : g_high
     logic unused_high_carry;
 
-    mbt_frontend_prefix_add #(
+    mbt_prefix_add #(
         .WIDTH(HIGH_W)
     ) u_high_sub (
         .a_i    (high_in[n]),

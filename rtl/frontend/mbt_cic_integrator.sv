@@ -108,7 +108,7 @@ module mbt_cic_integrator
   logic [19:0] s5_2_full;
   logic [ 4:0] unused_top_carry;
 
-  mbt_frontend_prefix_add u_s1_0_add (
+  mbt_prefix_add u_s1_0_add (
       .a_i    (s1_0_q),
       .b_i    (input_0_q),
       .carry_i(1'b0),
@@ -116,7 +116,7 @@ module mbt_cic_integrator
       .carry_o(s1_0_full[24])
   );
 
-  mbt_frontend_prefix_add u_s1_1_add (
+  mbt_prefix_add u_s1_1_add (
       .a_i    (s1_1_q),
       .b_i    (input_1_late_q),
       .carry_i(s1_1_carry_q),
@@ -124,7 +124,7 @@ module mbt_cic_integrator
       .carry_o(s1_1_full[24])
   );
 
-  mbt_frontend_prefix_add u_s2_1_add (
+  mbt_prefix_add u_s2_1_add (
       .a_i    (s2_1_q),
       .b_i    (s1_1_q),
       .carry_i(s2_1_carry_q),
@@ -132,7 +132,7 @@ module mbt_cic_integrator
       .carry_o(s2_1_full[24])
   );
 
-  mbt_frontend_prefix_add u_s3_1_add (
+  mbt_prefix_add u_s3_1_add (
       .a_i    (s3_1_q),
       .b_i    (s2_1_q),
       .carry_i(s3_1_carry_q),
@@ -140,7 +140,7 @@ module mbt_cic_integrator
       .carry_o(s3_1_full[24])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(23)
   ) u_s4_1_add (
       .a_i    (s4_1_q),
@@ -150,7 +150,7 @@ module mbt_cic_integrator
       .carry_o(s4_1_full[23])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(20)
   ) u_s1_2_add (
       .a_i    (s1_2_q),
@@ -160,7 +160,7 @@ module mbt_cic_integrator
       .carry_o(unused_top_carry[0])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(20)
   ) u_s2_2_add (
       .a_i    (s2_2_q),
@@ -170,7 +170,7 @@ module mbt_cic_integrator
       .carry_o(unused_top_carry[1])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(20)
   ) u_s3_2_add (
       .a_i    (s3_2_q),
@@ -180,7 +180,7 @@ module mbt_cic_integrator
       .carry_o(unused_top_carry[2])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(20)
   ) u_s4_2_add (
       .a_i    (s4_2_q),
@@ -190,7 +190,7 @@ module mbt_cic_integrator
       .carry_o(unused_top_carry[3])
   );
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(20)
   ) u_s5_2_add (
       .a_i    (s5_2_q),

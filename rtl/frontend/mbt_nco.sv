@@ -241,7 +241,7 @@ module mbt_nco
   assign freq_0_level_sum   = freq_0_q ^ step_0 ^ offset_0;
   assign freq_0_level_carry = {freq_0_q & step_0 | freq_0_q & offset_0 | step_0 & offset_0, 1'b0};
 
-  mbt_frontend_prefix_add #(
+  mbt_prefix_add #(
       .WIDTH(F0_W + 1)
   ) u_freq_0_add (
       .a_i    ({1'b0, freq_0_level_sum}),
@@ -272,7 +272,7 @@ module mbt_nco
       | freq_1_level_sum & freq_1_carry_in | freq_1_level_carry[F1_W-1:0] & freq_1_carry_in;
   assign freq_1_word_carry = {freq_1_majority[F1_W-2:0], 1'b0};
 
-  mbt_frontend_prefix_add u_freq_1_add (
+  mbt_prefix_add u_freq_1_add (
       .a_i    (freq_1_word_sum),
       .b_i    (freq_1_word_carry),
       .carry_i(freq_carry_1_q[0]),
@@ -291,7 +291,7 @@ module mbt_nco
   logic            unused_addend_2_carry;
 
   // Adding all ones takes one off, for a negative rate on a valid sample
-  mbt_frontend_prefix_add u_addend_2_add (
+  mbt_prefix_add u_addend_2_add (
       .a_i    (offset_2),
       .b_i    ({F2_W{valid_pos_q[1] & rate_1_q[R1_W-1]}}),
       .carry_i(1'b0),
@@ -313,7 +313,7 @@ module mbt_nco
     1'b0
   };
 
-  mbt_frontend_prefix_add u_freq_2_add (
+  mbt_prefix_add u_freq_2_add (
       .a_i    (freq_2_word_sum),
       .b_i    (freq_2_word_carry),
       .carry_i(freq_carry_2_add_q),
@@ -373,7 +373,7 @@ module mbt_nco
   logic                    unused_acc_1_carry;
   logic                    unused_theta_carry;
 
-  mbt_frontend_prefix_add u_acc_0_add (
+  mbt_prefix_add u_acc_0_add (
       .a_i    (acc_0_q),
       .b_i    (valid_pos_q[1] ? freq_1_q : F1_W'(0)),
       .carry_i(1'b0),
@@ -381,7 +381,7 @@ module mbt_nco
       .carry_o(acc_0_sum[ACC_W])
   );
 
-  mbt_frontend_prefix_add u_acc_1_add (
+  mbt_prefix_add u_acc_1_add (
       .a_i    (acc_1_q),
       .b_i    (valid_pos_q[2] ? freq_2_q : F2_W'(0)),
       .carry_i(acc_carry_q),

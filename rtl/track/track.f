@@ -1,5 +1,4 @@
 mbt_track_tables_pkg.sv
-mbt_prefix_add.sv
 mbt_wide_acc.sv
 mbt_wide_cmp.sv
 mbt_scale_mult.sv

@@ -3,11 +3,11 @@
 # so the NCO is read with its assertion logic and compared at every output.
 
 [gold]
-read_slang --no-synthesis-define --ignore-assertions -I {gold}/rtl/common {gold}/rtl/common/mbt_pkg.sv {gold}/rtl/frontend/mbt_frontend_prefix_add.sv {gold}/rtl/frontend/mbt_nco.sv {equiv}/mbt_nco_epoch_probe.sv --top mbt_nco_epoch_probe
+read_slang --no-synthesis-define --ignore-assertions -I {gold}/rtl/common {gold}/rtl/common/mbt_pkg.sv {gold}/rtl/common/mbt_prefix_add.sv {gold}/rtl/frontend/mbt_nco.sv {equiv}/mbt_nco_epoch_probe.sv --top mbt_nco_epoch_probe
 prep -top mbt_nco_epoch_probe
 
 [gate]
-read_slang --no-synthesis-define --ignore-assertions -I {gate}/rtl/common {gate}/rtl/common/mbt_pkg.sv {gate}/rtl/frontend/mbt_frontend_prefix_add.sv {gate}/rtl/frontend/mbt_nco.sv {equiv}/mbt_nco_epoch_probe.sv --top mbt_nco_epoch_probe
+read_slang --no-synthesis-define --ignore-assertions -I {gate}/rtl/common {gate}/rtl/common/mbt_pkg.sv {gate}/rtl/common/mbt_prefix_add.sv {gate}/rtl/frontend/mbt_nco.sv {equiv}/mbt_nco_epoch_probe.sv --top mbt_nco_epoch_probe
 prep -top mbt_nco_epoch_probe
 
 # The count and its history differ between the two and are compared only
