@@ -582,6 +582,12 @@ We choose the FLL settings in this order:
    `Largest Bn T`_, because the FLL gains act at the PLL update period during
    the handover. A handover of a few times ``1 / (Bn_fll T)`` updates lets a
    rate step that arrives during the handover settle before the FLL leaves.
+   With the third-order loop the error in the rate the FLL leaves reaches the
+   PLL as a rate step, so three times the RMS rate noise of the converged FLL
+   at the lowest C/N0 must stay below the rate step in `Loop limits`_ (80 Hz/s
+   at 10 Hz). That noise is the RMS of e_f times the root of the sum of squares
+   of the discrete FLL's impulse response from e_f to rho. A narrower FLL, or
+   a longer FLL sum, lowers it.
 
 A loop whose error stays at 2t or more then keeps A four standard deviations
 away from the threshold for the whole dwell, so it is not declared converged.
