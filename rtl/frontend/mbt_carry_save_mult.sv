@@ -2,7 +2,9 @@
 // The rows of b select shifted copies of a and the shared full-adder tree
 // reduces them to two words, so no carry runs along the product in this clock. The
 // two outputs add up to a * b modulo 2^PRODUCT_W, and the consumer resolves
-// them in its next stage, usually split at a rounding point.
+// them in its next stage, usually split at a rounding point. The rows are not
+// sign-extended: each row's sign bit is inverted and the sign weights of all
+// rows are gathered in one constant row.
 module mbt_carry_save_mult #(
     parameter  int unsigned A_W       = 18,
     parameter  int unsigned B_W       = 14,
@@ -20,24 +22,42 @@ module mbt_carry_save_mult #(
 
   `include "mbt_assert.svh"
 
-  // One row per bit of b, plus a row for the +1 of the negated top row
+  // One row per bit of b, plus the constant row
   localparam int unsigned ROWS = B_W + 1;
 
   typedef logic [PRODUCT_W-1:0] word_t;
   typedef word_t [ROWS-1:0] rows_t;
 
-  rows_t rows;
+  // Row j holds b[j] a as an A_W-bit word whose sign bit weighs +2^(A_W-1)
+  // instead of -2^(A_W-1), so each row owes 2^(A_W-1+j). The negated top row of
+  // a signed b owes the same less its +1.
+  function automatic word_t sign_constant();
+    word_t constant;
+    constant = '0;
+    for (int j = 0; j < B_W; j++) begin
+      constant = constant - (word_t'(1) << (A_W - 1 + j));
+    end
+    if (B_SIGNED) begin
+      constant = constant + (word_t'(1) << (B_W - 1));
+    end
+    return constant;
+  endfunction
+
+  localparam word_t SIGN_CONSTANT = sign_constant();
+
+  rows_t           rows;
+  logic  [A_W-1:0] gated[B_W];
 
   always_comb begin
     for (int j = 0; j < B_W; j++) begin
-      rows[j] = b_i[j] ? word_t'(PRODUCT_W'(a_i) << j) : '0;
+      gated[j] = b_i[j] ? a_i : '0;
+      rows[j]  = word_t'({~gated[j][A_W-1], gated[j][A_W-2:0]}) << j;
     end
-    rows[B_W] = '0;
-    // The top bit of a signed b weighs -2^(B_W-1), so its row is negated
+    // The top bit of a signed b weighs -2^(B_W-1), so its row is complemented
     if (B_SIGNED) begin
-      rows[B_W-1] = b_i[B_W-1] ? ~word_t'(PRODUCT_W'(a_i) << (B_W - 1)) : '0;
-      rows[B_W]   = word_t'(b_i[B_W-1]);
+      rows[B_W-1] = word_t'({gated[B_W-1][A_W-1], ~gated[B_W-1][A_W-2:0]}) << (B_W - 1);
     end
+    rows[B_W] = SIGN_CONSTANT;
   end
 
   word_t reduced_sum;
