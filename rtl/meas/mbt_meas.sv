@@ -251,7 +251,12 @@ module mbt_meas
   // The square is three 8 x 8 pieces, added on the next clock.
   localparam int unsigned HALF_W = SQUARE_IN_W / 2;
 
-  logic signed [  SQUARE_IN_W-1:0] square_in_q;
+  // The operand is registered whole for the cross product and again in halves
+  // for the two squares, so that no operand bit drives more than one multiplier
+  // array. The copies are kept apart in synthesis.
+  (* keep *)logic signed [  SQUARE_IN_W-1:0] square_in_q;
+  (* keep *)logic signed [       HALF_W-1:0] square_top_q;
+  (* keep *)logic        [       HALF_W-1:0] square_bottom_q;
   logic        [  SQUARE_IN_W-1:0] square_low_q;
   logic        [  SQUARE_IN_W-1:0] square_high_q;
   logic signed [    SQUARE_IN_W:0] square_cross_q;
@@ -264,12 +269,10 @@ module mbt_meas
 
   always_ff @(posedge clk_i) begin
     square_in_q <= job_q[4] ? SQUARE_IN_W'(vector_re_q >>> 6) : SQUARE_IN_W'(vector_im_q >>> 6);
-    square_low_q <= square_in_q[HALF_W-1:0] * square_in_q[HALF_W-1:0];
-    square_high_q <= $signed(
-        square_in_q[SQUARE_IN_W-1:HALF_W]
-    ) * $signed(
-        square_in_q[SQUARE_IN_W-1:HALF_W]
-    );
+    {square_top_q, square_bottom_q} <= job_q[4] ? SQUARE_IN_W'(vector_re_q >>> 6)
+                                                : SQUARE_IN_W'(vector_im_q >>> 6);
+    square_low_q <= square_bottom_q * square_bottom_q;
+    square_high_q <= $signed(square_top_q) * $signed(square_top_q);
     square_cross_q <= $signed(
         square_in_q[SQUARE_IN_W-1:HALF_W]
     ) * $signed(
