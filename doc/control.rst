@@ -75,7 +75,8 @@ the holdover unit that drive HOLDOVER are described in :doc:`holdover`.
 Three time bases are used. A loop sample is a clock in which the decimation
 chain delivers a set (``u_decim.set_o.valid``). A tracking update is a clock in
 which the tracking unit completes a channel-0 coherent sum
-(``u_track.sum_o.valid``), which is also when the loop writes the NCO. A C/N0
+(``u_track.sum_o.valid``). The loop's NCO write for that update follows 54
+clocks later (``TRACK_LATENCY`` less ``SUM_LATENCY``, see :doc:`tracking`). A C/N0
 interval is 2^I loop samples (``CN0_CFG.INTERVAL_LOG2``), at the end of which
 the holdover unit updates its ``loss``, ``recovered`` and ``timeout`` levels.
 

@@ -1583,8 +1583,8 @@ When requests meet
        boundary that applies it
      - Changes only the shadow set. The pending set is the one checked and
        accepted by the COMMIT.
-   * - COMMIT access clock equal to a loop update (the tracking unit's NCO
-       write)
+   * - COMMIT access clock equal to a loop update (``u_track.sum_o.valid``)
+       or to its NCO write, which follows 54 clocks later
      - The update keeps the set it was computed with and its write passes to
        the NCO. The live set of the COMMIT reaches the loop at the next
        loop-sample boundary. Every update whose sum ends with the set of that
