@@ -155,11 +155,14 @@ def main():
             return 1
     wanted = {t["bench"] for t in tests}
 
-    threads = max(1, opts.jobs // min(opts.builds, len(wanted)))
+    # The top bench takes longest to compile, so it starts first; each build may
+    # use every core, because the others spend much of their time in one-thread steps
+    threads = max(1, opts.jobs)
+    order = sorted(wanted, key=lambda b: (b != "top", b))
     run_cmds = {}
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.builds) as pool:
-        jobs = [pool.submit(build, b, build_dirs[b], opts.coverage, threads) for b in sorted(wanted)]
+        jobs = [pool.submit(build, b, build_dirs[b], opts.coverage, threads) for b in order]
         for job in concurrent.futures.as_completed(jobs):
             bench, ok, run_cmd = job.result()
             if ok:
