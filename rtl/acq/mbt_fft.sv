@@ -427,6 +427,12 @@ module mbt_fft #(
         next_index_q <= feed_index_q[feed_point_q+2'd2];
       end
 
+      // The points rotate through y_q[0], so the multiplier reads a register
+      // and not a four-way select of its data
+      if (!bf2_go_q && feed_active_q && !abort_i) begin
+        y_q <= '{y_q[1], y_q[2], y_q[3], y_q[0]};
+      end
+
       // Four points into the multiplier, one per clock
       if (abort_i) begin
         feed_active_q <= 1'b0;
@@ -458,7 +464,7 @@ module mbt_fft #(
   localparam int LEVEL_TERMS[LEVELS+1] = '{18, 12, 8, 6, 4, 3, 2};
 
   bf2_t feed_y;
-  assign feed_y = y_q[feed_point_q];
+  assign feed_y = y_q[0];
 
   // Piece d of the data times chunk k of the twiddle, signed in the top pieces
   function automatic logic signed [PP_W-1:0] piece_product(
