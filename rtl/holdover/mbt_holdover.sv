@@ -2,8 +2,8 @@
 //
 // The interval sums and the tracker learn the carrier frequency and rate while
 // the PLL lock has held for its dwell. Here we count C/N0 results against the
-// loss and recovery thresholds while a loop or the holdover unit owns the NCO,
-// take the seed from VERIFY, and arm the one NCO load of each HOLDOVER visit.
+// loss and recovery thresholds when a loop or the holdover unit owned the NCO
+// on every tick of the result's interval, take the seed from VERIFY, and arm the one NCO load of each HOLDOVER visit.
 module mbt_holdover
   import mbt_pkg::*;
 (
@@ -43,7 +43,11 @@ module mbt_holdover
   logic   [                   19:0] decim;
   logic   [                   95:0] freq_sum;
   logic                             interval_locked;
+  logic                             interval_owned;
   rate_t                            interval_loop_rate;
+  logic                             owned;
+
+  assign owned = owner_i == OWNER_TRACK || owner_i == OWNER_HOLDOVER;
 
   mbt_holdover_sums u_sums (
       .clk_i            (clk_i),
@@ -52,6 +56,7 @@ module mbt_holdover
       .cn0_i            (cn0_i),
       .nco_freq_i       (nco_status_i.freq),
       .locked_i         (locked_i),
+      .owned_i          (owned),
       .seed_take_i      (seed_take),
       .loop_rate_i      (loop_rate_i),
       .loop_rate_valid_i(loop_rate_valid_i),
@@ -62,6 +67,7 @@ module mbt_holdover
       .decim_o          (decim),
       .freq_sum_o       (freq_sum),
       .locked_o         (interval_locked),
+      .owned_o          (interval_owned),
       .loop_rate_o      (interval_loop_rate)
   );
 
@@ -77,7 +83,9 @@ module mbt_holdover
 
   assign below    = cn0_i.no_signal || cn0_i.cn0 < cfg_i.loss_thresh;
   assign above    = !cn0_i.no_signal && cn0_i.cn0 >= cfg_i.recovery_thresh;
-  assign counting = owner_i == OWNER_TRACK || owner_i == OWNER_HOLDOVER;
+  // The sums hold the owner flag of the result's interval until the tracker
+  // has taken the result, so it is valid in the result's clock.
+  assign counting = owned && interval_owned;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,6 +216,8 @@ module mbt_holdover
 
   `MBT_ASSERT(counts_hold_a, cn0_i.valid && !counting && !seed_i |=> $stable(below_q) && $stable
                              (above_q), clk_i, rst_ni)
+  `MBT_ASSERT(counts_need_owned_interval_a, cn0_i.valid && !interval_owned && !seed_i |=> $stable
+                                            (below_q) && $stable(above_q), clk_i, rst_ni)
   `MBT_ASSERT(counts_clear_on_seed_a, seed_i |=> below_q == '0 && above_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(no_load_outside_hold_a, !hold_i |-> !nco_cmd_o.valid, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(status_known_a, {status_o.loss, status_o.recovered, status_o.timeout}, clk_i,

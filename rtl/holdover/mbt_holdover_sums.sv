@@ -1,5 +1,5 @@
 // Holdover interval accumulation: sample labels, the NCO frequency sum, the
-// lock flag and the loop rate of each C/N0 interval. The inputs are taken a
+// lock and owner flags and the loop rate of each C/N0 interval. The inputs are taken a
 // clock late and the sums settle over four clocks after that. end_o marks the
 // clock in which the snapshot is taken, and the outputs hold it from the next.
 module mbt_holdover_sums
@@ -11,6 +11,7 @@ module mbt_holdover_sums
     input cn0_status_t        cn0_i,
     input freq_t              nco_freq_i,
     input logic               locked_i,
+    input logic               owned_i,
     input logic               seed_take_i,
     input rate_t              loop_rate_i,
     input logic               loop_rate_valid_i,
@@ -22,6 +23,7 @@ module mbt_holdover_sums
     output logic  [                   19:0] decim_o,
     output logic  [                   95:0] freq_sum_o,
     output logic                            locked_o,
+    output logic                            owned_o,
     output rate_t                           loop_rate_o
 );
 
@@ -35,6 +37,7 @@ module mbt_holdover_sums
   logic                            tick_q;
   logic                            last_q;
   logic                            locked_q;
+  logic                            owned_q;
   logic                            seed_take_q;
   logic                            clear_q;
   logic                            first_tick_q;
@@ -46,12 +49,14 @@ module mbt_holdover_sums
       tick_q      <= 1'b0;
       last_q      <= 1'b0;
       locked_q    <= 1'b0;
+      owned_q     <= 1'b0;
       seed_take_q <= 1'b0;
       clear_q     <= 1'b0;
     end else begin
       tick_q      <= cn0_i.tick;
       last_q      <= cn0_i.tick && cn0_i.last;
       locked_q    <= locked_i;
+      owned_q     <= owned_i;
       seed_take_q <= seed_take_i;
       clear_q     <= cn0_i.tick && first_tick_q;
     end
@@ -81,8 +86,9 @@ module mbt_holdover_sums
       .settled_o(tau_settled)
   );
 
-  // Frequency sum and lock flag
+  // Frequency sum, lock and owner flags
   logic        lock_all_q;
+  logic        owned_all_q;
   logic [95:0] freq_sum;
   logic        freq_settled;
 
@@ -103,9 +109,11 @@ module mbt_holdover_sums
     if (!rst_ni) begin
       first_tick_q <= 1'b1;
       lock_all_q   <= 1'b0;
+      owned_all_q  <= 1'b0;
     end else if (tick_q) begin
       first_tick_q <= last_q;
       lock_all_q   <= (first_tick_q || lock_all_q) && locked_q && !seed_take_q;
+      owned_all_q  <= (first_tick_q || owned_all_q) && owned_q;
     end
   end
 
@@ -144,6 +152,7 @@ module mbt_holdover_sums
     if (settle_q[SETTLE-1]) begin
       freq_sum_o <= freq_sum;
       locked_o   <= lock_all_q;
+      owned_o    <= owned_all_q;
     end
   end
 
