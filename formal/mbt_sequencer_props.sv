@@ -24,6 +24,7 @@ module mbt_sequencer_props
     input logic       [1:0] fll_timeout_i,
     input logic       [1:0] pll_timeout_i,
     input logic       [1:0] lock_dwell_i,
+    input logic       [1:0] handover_updates_i,
     input logic       [1:0] hold_timeout_cfg_i,
     input logic       [1:0] interval_log2_i,
     input logic             update_log2_i,
@@ -48,6 +49,7 @@ module mbt_sequencer_props
   logic                               hold;
   logic                               seed;
   logic                               locked;
+  logic                               handover_done;
 
   always_comb begin
     cfg                 = '0;
@@ -70,6 +72,7 @@ module mbt_sequencer_props
       .acq_event_i,
       .fll_converged_i,
       .pll_locked_i,
+      .handover_done_i (handover_done),
       .hold_low_i,
       .hold_loss_i,
       .hold_recovered_i,
@@ -104,14 +107,15 @@ module mbt_sequencer_props
   end
 
   // Settings hold still
-  logic [16:0] settings;
-  logic [16:0] settings_q;
+  logic [18:0] settings;
+  logic [18:0] settings_q;
 
   assign settings = {
     budget_i,
     fll_timeout_i,
     pll_timeout_i,
     lock_dwell_i,
+    handover_updates_i,
     hold_timeout_cfg_i,
     interval_log2_i,
     update_log2_i,
@@ -127,6 +131,7 @@ module mbt_sequencer_props
     assume (32'(fll_timeout_i) <= SETTING_MAX);
     assume (32'(pll_timeout_i) <= SETTING_MAX);
     assume (32'(lock_dwell_i) <= SETTING_MAX);
+    assume (32'(handover_updates_i) <= SETTING_MAX);
     assume (32'(hold_timeout_cfg_i) <= SETTING_MAX);
     assume (32'(interval_log2_i) <= INTERVAL_LOG2_MAX);
     assume (32'(update_log2_i) <= UPDATE_LOG2_MAX);
@@ -198,16 +203,32 @@ module mbt_sequencer_props
     end
   end
 
-  // Lock held for the dwell
+  // Handover as the tracking unit ends it, counted in updates from PLL entry
+  logic [COUNT_W-1:0] handover_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handover_q <= '0;
+    end else if (state != SEQ_PLL) begin
+      handover_q <= '0;
+    end else begin
+      handover_q <= handover_q + COUNT_W'(update_strobe_i && handover_q != '1);
+    end
+  end
+
+  assign handover_done = state == SEQ_PLL && handover_q >= COUNT_W'(handover_updates_i);
+
+  // Lock held for the dwell after the handover
   logic [COUNT_W-1:0] lock_updates_q;
   logic               dwell_done;
 
-  assign dwell_done = state == SEQ_PLL && pll_locked_i && lock_updates_q >= COUNT_W'(lock_dwell_i);
+  assign dwell_done = state == SEQ_PLL && pll_locked_i && handover_done &&
+      lock_updates_q >= COUNT_W'(lock_dwell_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_updates_q <= '0;
-    end else if (state == SEQ_PLL && pll_locked_i) begin
+    end else if (state == SEQ_PLL && pll_locked_i && handover_done) begin
       lock_updates_q <= lock_updates_q + COUNT_W'(update_strobe_i && lock_updates_q != '1);
     end else begin
       lock_updates_q <= '0;
@@ -222,8 +243,8 @@ module mbt_sequencer_props
   assign visit_bound =
       (COUNT_W'(hold_timeout_cfg_i) + COUNT_W'(2)) * interval_samples + COUNT_W'(1);
   assign round_bound = visit_bound +
-      (COUNT_W'(fll_timeout_i) + COUNT_W'(pll_timeout_i) + COUNT_W'(lock_dwell_i) + COUNT_W'(3)) *
-      update_samples;
+      (COUNT_W'(fll_timeout_i) + COUNT_W'(pll_timeout_i) + COUNT_W'(handover_updates_i) +
+       COUNT_W'(lock_dwell_i) + COUNT_W'(3)) * update_samples;
   assign cycle_bound = (COUNT_W'(budget_i) + COUNT_W'(1)) * round_bound + COUNT_W'(2);
 
   // Watched HOLDOVER entry
@@ -270,6 +291,7 @@ module mbt_sequencer_props
       holdover_visit_bounded_f : assert (!hold || visit_now <= visit_bound);
       holdover_cycle_bounded_f : assert (!active || samples_now <= cycle_bound);
       locked_after_dwell_f : assert (locked == dwell_done);
+      locked_after_handover_f : assert (!locked || handover_done);
     end
   end
 
@@ -284,6 +306,9 @@ module mbt_sequencer_props
              32'(hold_timeout_cfg_i) == SETTING_MAX);
       dwell_ends_cycle_c :
       cover (armed_q && !done_q && dwell_done && 32'(lock_dwell_i) == SETTING_MAX);
+      handover_delays_lock_c :
+      cover (state == SEQ_PLL && pll_locked_i && !handover_done &&
+             lock_updates_q == '0 && 32'(handover_updates_i) == SETTING_MAX);
     end
   end
 
@@ -291,5 +316,6 @@ module mbt_sequencer_props
   `MBT_ASSERT(holdover_visit_bounded_a, hold |-> visit_now <= visit_bound, clk_i, rst_ni)
   `MBT_ASSERT(holdover_cycle_bounded_a, active |-> samples_now <= cycle_bound, clk_i, rst_ni)
   `MBT_ASSERT(locked_after_dwell_a, locked == dwell_done, clk_i, rst_ni)
+  `MBT_ASSERT(locked_after_handover_a, locked |-> handover_done, clk_i, rst_ni)
 
 endmodule

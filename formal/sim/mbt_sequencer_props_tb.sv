@@ -28,6 +28,7 @@ module mbt_sequencer_props_tb
   logic       [1:0] fll_timeout;
   logic       [1:0] pll_timeout;
   logic       [1:0] lock_dwell;
+  logic       [1:0] handover_updates;
   logic       [1:0] hold_timeout_cfg;
   logic       [1:0] interval_log2;
   logic             update_log2;
@@ -43,6 +44,7 @@ module mbt_sequencer_props_tb
     fll_timeout      = 2'($urandom_range(SETTING_MAX));
     pll_timeout      = 2'($urandom_range(SETTING_MAX));
     lock_dwell       = 2'($urandom_range(SETTING_MAX));
+    handover_updates = 2'($urandom_range(SETTING_MAX));
     hold_timeout_cfg = 2'($urandom_range(SETTING_MAX));
     interval_log2    = 2'($urandom_range(INTERVAL_LOG2_MAX));
     update_log2      = 1'($urandom_range(UPDATE_LOG2_MAX));
@@ -73,6 +75,7 @@ module mbt_sequencer_props_tb
       .fll_timeout_i     (fll_timeout),
       .pll_timeout_i     (pll_timeout),
       .lock_dwell_i      (lock_dwell),
+      .handover_updates_i(handover_updates),
       .hold_timeout_cfg_i(hold_timeout_cfg),
       .interval_log2_i   (interval_log2),
       .update_log2_i     (update_log2),

@@ -18,6 +18,7 @@ module mbt_sequencer
     input acq_event_e acq_event_i,
     input logic       fll_converged_i,
     input logic       pll_locked_i,
+    input logic       handover_done_i,
     input logic       hold_low_i,
     input logic       hold_loss_i,
     input logic       hold_recovered_i,
@@ -73,6 +74,7 @@ module mbt_sequencer
   logic verify_restart;
   logic fll_expired;
   logic pll_expired;
+  logic dwell_running;
 
   // Waits and budget
   assign exhausted = recovery_q > RECOVERY_COUNT_W'(cfg_i.recovery_budget);
@@ -84,7 +86,10 @@ module mbt_sequencer
       (acq_event_i == ACQ_EV_SIDE_CANDIDATE || acq_event_i == ACQ_EV_LINE_HELD);
   assign fll_expired = wait_q >= cfg_i.fll_timeout;
   assign pll_expired = !locked_seen_q && wait_q >= cfg_i.pll_timeout;
-  assign dwell_held = state_q == SEQ_PLL && pll_locked_i && dwell_q >= cfg_i.lock_dwell;
+  // The dwell starts once both the lock and the end of the handover are seen,
+  // so no interval that qualifies can hold an update with the FLL terms in.
+  assign dwell_running = state_q == SEQ_PLL && pll_locked_i && handover_done_i;
+  assign dwell_held = dwell_running && dwell_q >= cfg_i.lock_dwell;
 
   // Failed narrow searches, counted in REACQUIRE and in a VERIFY entered from it
   assign sweep_end = acq_event_i == ACQ_EV_SWEEP_END &&
@@ -224,6 +229,8 @@ module mbt_sequencer
       end
       if (state_q == SEQ_PLL && pll_locked_i) begin
         locked_seen_q <= 1'b1;
+      end
+      if (dwell_running) begin
         if (update_strobe_i && dwell_q != '1) begin
           dwell_q <= dwell_q + WAIT_W'(1);
         end
@@ -336,10 +343,13 @@ module mbt_sequencer
       (state_q == SEQ_HOLDOVER && !hold_loaded_i && enable_i && !restart_i) |=> state_q == SEQ_HOLDOVER,
       clk_i, rst_ni)
   `MBT_ASSERT(agc_runs_only_tracking_a, !agc_freeze_o |-> owner_o == OWNER_TRACK, clk_i, rst_ni)
+  `MBT_ASSERT(locked_after_handover_a, locked_o |-> handover_done_i && pll_locked_i, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Watch counters, independent of the wait counters above. They restart
-  // when the settings change, because the bounds follow the settings.
+  // when the settings change, because the bounds follow the settings. The
+  // cycle watch pauses while a held lock waits for the handover to end,
+  // because the tracking unit bounds that wait with its own setting.
   localparam int unsigned WATCH_W = 48;
 
   seq_cfg_t               cfg_prev_q;
@@ -393,7 +403,7 @@ module mbt_sequencer
 
       if (!(state_q == SEQ_FLL || state_q == SEQ_PLL) || dwell_held || cfg_changed) begin
         cycle_updates_q <= '0;
-      end else begin
+      end else if (!(state_q == SEQ_PLL && pll_locked_i && !handover_done_i)) begin
         cycle_updates_q <= cycle_updates_q + WATCH_W'(update_strobe_i);
       end
     end

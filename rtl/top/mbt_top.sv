@@ -189,6 +189,7 @@ module mbt_top
       .acq_event_i     (acq_status.event_kind),
       .fll_converged_i (track_status.fll_converged),
       .pll_locked_i    (track_status.pll_locked),
+      .handover_done_i (track_status.handover_done),
       .hold_low_i      (holdover_status.low),
       .hold_loss_i     (holdover_status.loss),
       .hold_recovered_i(holdover_status.recovered),
