@@ -186,7 +186,8 @@ lines before it reports ``VERIFIED`` or ``REJECTED``, and each of them gets a
 full wait. A timeout in the same clock as such an event still ends VERIFY.
 A count reaches its limit in the clock after the last update it needs, and
 the state changes on the edge after that.
-``fll_converged`` and ``pll_locked`` are taken as levels. The FLL ignores
+``fll_converged``, ``pll_locked`` and ``handover_done`` are taken as levels.
+The FLL ignores
 ``fll_converged`` until the first update of the visit, so a level left from an
 earlier visit cannot skip the FLL.
 
@@ -262,11 +263,11 @@ The sequencer drives three signals of the holdover unit:
      - One-clock pulse in the first clock of FLL when FLL was entered from
        VERIFY, so the estimates of a new carrier start from the verified line
    * - ``locked``
-     - High in PLL once ``pll_locked`` has held for ``LOCK_DWELL`` tracking
-       updates (the same dwell that clears the recovery count), and low from
-       the clock in which ``pll_locked`` falls. Only C/N0 intervals spent
-       wholly under it can correct the estimates, so the FLL pull-in and the
-       handover transient never reach them.
+     - High in PLL once ``pll_locked`` and ``handover_done`` have both held
+       for ``LOCK_DWELL`` tracking updates, counted from the later of the
+       two, and low from the clock in which either falls. Its rise clears the
+       recovery count. Only C/N0 intervals spent wholly under it can correct
+       the estimates, so the FLL pull-in and the handover never reach them.
 
 Recovery budget and bounds
 --------------------------
@@ -276,29 +277,33 @@ more they could alternate forever. A carrier that keeps reaching lock for a
 few updates and losing it would send the sequencer from PLL to FLL and back
 again without ever searching, and a scintillating carrier could do the same
 through HOLDOVER. The recovery count stops that. Every HOLDOVER entry and
-every return from PLL to FLL adds one. The count is cleared when PLL lock has
-held for ``LOCK_DWELL`` consecutive updates, and on every entry to IDLE,
+every return from PLL to FLL adds one. The count is cleared when ``locked``
+rises, and on every entry to IDLE,
 SEARCH or REACQUIRE, and nothing else clears it. When the count is above
 ``RECOVERY_BUDGET``, the next clock in FLL, or in HOLDOVER once the NCO load
 has been written, goes to REACQUIRE. The count is shown in
 ``STATUS.RECOVERY_COUNT``. For example, with a budget of 2 the third return or
 HOLDOVER entry in a row without a held lock ends in REACQUIRE.
 
-Let B be ``RECOVERY_BUDGET``, F ``FLL_TIMEOUT``, P ``PLL_TIMEOUT`` and L
-``LOCK_DWELL``. A visit to FLL takes at most F + 1 updates. A visit to PLL that
-does not reach the dwell takes at most P + 1 updates before its first lock and
-fewer than L + 1 after it, because a lock loss ends the visit. At most B + 1
+Let B be ``RECOVERY_BUDGET``, F ``FLL_TIMEOUT``, P ``PLL_TIMEOUT``, H
+``HANDOVER_UPDATES`` and L ``LOCK_DWELL``. A visit to FLL takes at most F + 1
+updates. A visit to PLL that does not reach the dwell takes at most P + 1
+updates before its first lock, at most H more until the handover ends, and
+fewer than L + 1 after that, because a lock loss ends the visit. At most B + 1
 PLL visits can end in a return before the count passes the budget. So:
 
-   From any entry to FLL, within (B + 1)(F + P + L + 3) + 1 tracking updates,
-   the sequencer has left FLL and PLL for another state, or has held PLL lock
-   for L updates.
+   From any entry to FLL, within (B + 1)(F + P + H + L + 3) + 1 tracking
+   updates, the sequencer has left FLL and PLL for another state, or
+   ``locked`` is high.
 
 The other state is IDLE, SEARCH, REACQUIRE or HOLDOVER, and the bound from
-HOLDOVER entry below takes over from there. With the reset values (B = 4, F = P = L = 1,024) the bound is
-15,376 updates. The settings are live, so the bound is counted from the last
-change of the sequencer settings. The assertion ``fll_pll_cycle_bounded_a`` in
-``mbt_sequencer`` checks this in simulation with its own counter, and
+HOLDOVER entry below takes over from there. With the reset values (B = 4,
+F = P = L = 1,024, H = 0) the bound is 15,376 updates. The settings are live,
+so the bound is counted from the last change of the sequencer settings. The
+assertion ``fll_pll_cycle_bounded_a`` in ``mbt_sequencer`` checks this in
+simulation with its own counter. The sequencer does not see H, so that
+counter skips the updates in which the lock is held and the handover has not
+yet ended, and checks the bound with H = 0. The assertions
 ``verify_bounded_a``, ``fll_bounded_a`` and ``pll_bounded_a`` check the bound of
 each wait.
 
@@ -309,14 +314,13 @@ update. A HOLDOVER visit lasts at most (Th + 2) Ni + 1 loop samples. The NCO
 load is written within one loop sample and one interval's processing of the
 entry, and a timeout of Th results needs at most Th + 1 interval ends after
 it. A FLL visit lasts at most (F + 1) Nu loop samples and a PLL visit that does
-not reach the dwell at most (P + L + 2) Nu. Every HOLDOVER visit is followed by
+not reach the dwell at most (P + H + L + 2) Nu. Every HOLDOVER visit is followed by
 at most one FLL and one PLL visit before the count grows again, so after at
 most B + 1 such rounds the count passes B:
 
    From any HOLDOVER entry, within
-   (B + 1) ((Th + 2) Ni + 1 + (F + P + L + 3) Nu) + 2 loop samples, the
-   sequencer is in IDLE, SEARCH or REACQUIRE, or PLL lock has held for L
-   updates.
+   (B + 1) ((Th + 2) Ni + 1 + (F + P + H + L + 3) Nu) + 2 loop samples, the
+   sequencer is in IDLE, SEARCH or REACQUIRE, or ``locked`` is high.
 
 For example, at 1 MSPS with the reset values (B = 4, Th = 16, I = 15,
 F = P = L = 1,024) and ``FLL_SUM_LOG2`` = ``PLL_SUM_LOG2`` = 4, this is

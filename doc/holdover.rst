@@ -178,10 +178,11 @@ the same for every value the unit takes, so it cancels except in the load
 The interval qualifies when ``locked_i`` was high on every tick of it, its
 C/N0 result has ``cn0 >= qualify_thresh`` and ``no_signal = 0``, and
 ``seeded`` is set. The sequencer drives ``locked_i`` high in PLL state once
-the tracking unit has reported ``pll_locked`` for ``LOCK_DWELL`` consecutive
-tracking updates, and low again as soon as the lock falls (see
-:doc:`control`). Nothing from the FLL pull-in or the handover transient can
-therefore reach the tracker.
+the tracking unit has reported both ``pll_locked`` and ``handover_done`` for
+``LOCK_DWELL`` consecutive tracking updates, and low again as soon as either
+falls (see :doc:`control`). The dwell starts from the later of the two, so no
+update with the FLL terms still in can fall inside a qualifying interval, and
+the transient left when they go out has the whole dwell to decay.
 
 The first qualifying interval after a seed sets the rate from the loop, not
 from the NCO. With the third-order loop (``pll_third_order``) it takes ``r1``,
@@ -271,10 +272,16 @@ processed is applied after it, in tick order.
 Loss, recovery and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two counts below move only on a C/N0 result whose ``valid`` comes while
-a loop or the holdover unit owns the NCO (``owner_i`` is ``OWNER_TRACK`` or
-``OWNER_HOLDOVER``, so the states FLL, PLL and HOLDOVER). A result in any
-other state leaves them as they are. Both counts clear on ``seed_i``, which
+The two counts below move only on a C/N0 result whose whole interval was
+spent with a loop or the holdover unit owning the NCO (``owner_i`` is
+``OWNER_TRACK`` or ``OWNER_HOLDOVER``, so the states FLL, PLL and HOLDOVER).
+Like the lock flag, an owner flag is ANDed on every tick of the interval and
+held with the interval's sums, and the owner must also be one of these two in
+the result's ``valid`` clock. Any other result leaves the counts as they are.
+For example, with ``loss_count`` = 1 and 33 ms intervals, the interval that
+holds the entry to FLL from VERIFY may be mostly SEARCH and VERIFY. Its
+result arrives in FLL but does not count, because its first ticks were owned
+by acquisition. Both counts clear on ``seed_i``, which
 marks the entry to FLL from VERIFY, and the clear wins over a result in the
 same clock. A loss left from a long search at low C/N0 can therefore never
 send a newly verified carrier to HOLDOVER. Each result that counts updates
@@ -407,40 +414,41 @@ HOLDOVER and REACQUIRE join the states of :doc:`control`. The new inputs of
 ``recovered``, ``timeout`` and ``loaded`` of ``mbt_holdover``. Its new outputs
 are ``hold`` (state is HOLDOVER), ``seed`` (pulse in the first clock of FLL
 when it was entered from VERIFY) and ``locked`` (state is PLL and
-``pll_locked`` has held for ``LOCK_DWELL`` updates), and one new setting, ``REACQ_LIMIT`` (8 bits, failed narrow
+``pll_locked`` and ``handover_done`` have both held for ``LOCK_DWELL``
+updates). There is one new setting, ``REACQ_LIMIT`` (8 bits, failed narrow
 searches before SEARCH).
 
-=========  =============  ==========  ==========  ======  =====================================================
-State      Code           NCO owner   Tracking    AGC     Waits for
-=========  =============  ==========  ==========  ======  =====================================================
-HOLDOVER   5              holdover    TRK_HOLD    frozen  recovery or timeout, at most (Th + 2) Ni + 1 samples
-REACQUIRE  6              acquisition TRK_OFF     frozen  a candidate, at most REACQ_LIMIT narrow sweeps
-=========  =============  ==========  ==========  ======  =====================================================
+=========  =============  ===========  ==========  ======  =====================================================
+State      Code           NCO owner    Tracking    AGC     Waits for
+=========  =============  ===========  ==========  ======  =====================================================
+HOLDOVER   5              holdover     TRK_HOLD    frozen  recovery or timeout, at most (Th + 2) Ni + 1 samples
+REACQUIRE  6              acquisition  TRK_OFF     frozen  a candidate, at most REACQ_LIMIT narrow sweeps
+=========  =============  ===========  ==========  ======  =====================================================
 
 The rows below replace the FLL and PLL rows of the transition table and add
 the new states. They come after the IDLE and restart rows, and within a state
 the first row that applies wins.
 
-=============  ================================================================  ==========  ================================
-From           Condition                                                         To          Action
-=============  ================================================================  ==========  ================================
-VERIFY         verified event                                                    FLL         stop acquisition, seed pulse
-VERIFY         rejected event, entered from REACQUIRE                            REACQUIRE   narrow sweep goes on
-VERIFY         rejected event, entered from SEARCH                               SEARCH      sweep goes on
-VERIFY         VERIFY_TIMEOUT                                                    SEARCH      new search
-FLL            recovery count above RECOVERY_BUDGET                              REACQUIRE   narrow start
-FLL            ``loss``                                                          HOLDOVER    count + 1
-FLL            ``fll_converged``, after one update in this visit                 PLL
-FLL            FLL_TIMEOUT                                                       SEARCH      new search
-PLL            ``loss``                                                          HOLDOVER    count + 1
-PLL            ``pll_locked`` fell after it was high in this visit, with ``low``  HOLDOVER    count + 1
-PLL            ``pll_locked`` fell after it was high, or PLL_TIMEOUT             FLL         count + 1
-HOLDOVER       ``loaded`` and count above RECOVERY_BUDGET                        REACQUIRE   narrow start
-HOLDOVER       ``loaded`` and ``recovered``                                      FLL         track load pulse
-HOLDOVER       ``loaded`` and ``timeout``                                        REACQUIRE   narrow start
-REACQUIRE      candidate event                                                   VERIFY      remember narrow
-REACQUIRE      sweep-end event that makes the failed count reach REACQ_LIMIT     SEARCH      new search
-=============  ================================================================  ==========  ================================
+=============  ==================================================================  ==========  ================================
+From           Condition                                                           To          Action
+=============  ==================================================================  ==========  ================================
+VERIFY         verified event                                                      FLL         stop acquisition, seed pulse
+VERIFY         rejected event, entered from REACQUIRE                              REACQUIRE   narrow sweep goes on
+VERIFY         rejected event, entered from SEARCH                                 SEARCH      sweep goes on
+VERIFY         VERIFY_TIMEOUT                                                      SEARCH      new search
+FLL            recovery count above RECOVERY_BUDGET                                REACQUIRE   narrow start
+FLL            ``loss``                                                            HOLDOVER    count + 1
+FLL            ``fll_converged``, after one update in this visit                   PLL
+FLL            FLL_TIMEOUT                                                         SEARCH      new search
+PLL            ``loss``                                                            HOLDOVER    count + 1
+PLL            ``pll_locked`` fell after it was high in this visit, with ``low``    HOLDOVER    count + 1
+PLL            ``pll_locked`` fell after it was high, or PLL_TIMEOUT               FLL         count + 1
+HOLDOVER       ``loaded`` and count above RECOVERY_BUDGET                          REACQUIRE   narrow start
+HOLDOVER       ``loaded`` and ``recovered``                                        FLL         track load pulse
+HOLDOVER       ``loaded`` and ``timeout``                                          REACQUIRE   narrow start
+REACQUIRE      candidate event                                                     VERIFY      remember narrow
+REACQUIRE      sweep-end event that makes the failed count reach REACQ_LIMIT       SEARCH      new search
+=============  ==================================================================  ==========  ================================
 
 A narrow start cancels the acquisition unit in the first clock of REACQUIRE
 and starts it with ``narrow`` in the second, as a new search does. The
@@ -450,7 +458,7 @@ counts sweep-end events in REACQUIRE and in a VERIFY entered from it, and is
 cleared on every entry to REACQUIRE from FLL or HOLDOVER.
 
 The recovery count adds one on every HOLDOVER entry and every PLL-to-FLL
-return. It is cleared when PLL lock has held for ``LOCK_DWELL`` updates and on
+return. It is cleared when ``locked`` rises and on
 every entry to IDLE, SEARCH or REACQUIRE from another state.
 
 The owner change to holdover needs no track load. The change from holdover
@@ -460,22 +468,21 @@ FLL starts from the held frequency and rate.
 Bound from HOLDOVER entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let B be ``RECOVERY_BUDGET``, F ``FLL_TIMEOUT``, P ``PLL_TIMEOUT``, Ld
-``LOCK_DWELL`` and Th ``timeout``. Count time in loop samples, with
+Let B be ``RECOVERY_BUDGET``, F ``FLL_TIMEOUT``, P ``PLL_TIMEOUT``, H
+``HANDOVER_UPDATES``, Ld ``LOCK_DWELL`` and Th ``timeout``. Count time in loop samples, with
 ``Ni = 2^I`` per C/N0 interval and ``Nu = 2^max(fll_sum_log2, pll_sum_log2)``
 per tracking update. A HOLDOVER visit lasts at most ``(Th + 1) Ni + Ni + 1``
 loop samples: the load comes within one loop sample and one interval's
 processing, and a timeout of Th results needs at most Th + 1 interval ends. A
 FLL visit lasts at most ``(F + 1) Nu``, and a PLL visit that does not reach
-the dwell at most ``(P + Ld + 2) Nu``. Every HOLDOVER visit is followed by at
+the dwell at most ``(P + H + Ld + 2) Nu``. Every HOLDOVER visit is followed by at
 most one FLL and one PLL visit before the count grows again, so after at most
 B + 1 such rounds the count passes B and the next FLL or HOLDOVER state exits
 to REACQUIRE:
 
    From any HOLDOVER entry, within
-   ``(B + 1) ((Th + 2) Ni + 1 + (F + P + Ld + 3) Nu) + 2`` loop samples, the
-   sequencer is in IDLE, SEARCH or REACQUIRE, or PLL lock has held for Ld
-   updates.
+   ``(B + 1) ((Th + 2) Ni + 1 + (F + P + H + Ld + 3) Nu) + 2`` loop samples, the
+   sequencer is in IDLE, SEARCH or REACQUIRE, or ``locked`` is high.
 
 Clock cycles between loop samples do not matter, since every wait counts
 loop samples, updates or intervals. The settings are live, so the bound holds
@@ -554,9 +561,11 @@ loop's own transient after the handover. Every qualifying interval moves v
 by ``beta e``, so a loop frequency that still swings by D over the first
 intervals after the dwell can add up to about ``beta D / Ti`` to the held
 rate, which is 300 Hz/s for D = 10 Hz at Ti = 1.024 ms and beta = 1/32. The
-transient of the second-order loop decays as ``exp(-zeta wn t)``, so four
-time constants are enough. For example, a 10 Hz loop with zeta = 0.707 has
-``wn = 18.9 rad/s`` and needs about 0.3 s, which is 4,700 updates of 64 us.
+held rate comes from the loop only with the third-order loop, so the dwell
+is sized from that loop's slowest mode, and four of its time constants are
+enough. For example, the 10 Hz third-order loop has a slowest time constant
+of 128 ms and needs about 0.51 s, which is 8,000 updates of 64 us. The dwell
+counts from the end of the handover, so it need not cover the handover too.
 
 Example at 1 MSPS with 1.024 ms intervals (I = 10), alpha = 1/4,
 beta = 1/32, a 10 Hz third-order loop at 70 dB-Hz: the phase noise is

@@ -1507,8 +1507,9 @@ Every field here is live class. The units of the waits are described in
      - 31:16
      - ``LOCK_DWELL``
      - 0400
-     - Lock time that clears the recovery budget and after which C/N0
-       intervals can correct the holdover estimates, tracking updates
+     - Lock time, counted from the end of the handover, that clears the
+       recovery budget and after which C/N0 intervals can correct the
+       holdover estimates, tracking updates
    * - 0x1F4
      - ``SEQ_RECOVERY``
      - 7:0
@@ -1597,7 +1598,8 @@ When requests meet
        access clock and the clock after it, and the new search overwrites the
        NCO once it starts.
    * - COMMIT access clock equal to a record dump (the last set of a
-       measurement interval, ``DUMP_DELAY`` clocks earlier, has been summed)
+       measurement interval, ``RESULT_LATENCY`` (44) clocks earlier, has
+       been summed)
      - The interval is complete, so its record is built and sent with the
        channel mask and length it started with. A new ``DUMP_LENGTH`` applies
        from the interval that starts with the next loop sample. A restart

@@ -252,7 +252,7 @@ In ``mbt_top`` the inputs come from these places:
 Port            Source
 ==============  ========================================================================
 cfg_i           active configuration of the register file
-restart_i       the flush of a restart-class commit, the same pulse as the chain flush
+restart_i       restart-commit flush (as the chain flush) or the first clock of IDLE
 set_i           ``u_agc.set_o``
 set_gain_i      ``u_agc.set_gain_o`` (a port to add to ``mbt_agc``, see below)
 ==============  ========================================================================
