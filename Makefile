@@ -28,9 +28,10 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -F $(FILELIST) --error-limit=50
 
-# Every bench is built once, side by side, and all tests share one pool of jobs
+# Every bench is built once, side by side, and all tests share one pool of jobs.
+# The builds carry line and branch counters, so make coverage reads this run.
 test: test-header
-	$(PYTHON) dv/run.py $(BENCHES)
+	$(PYTHON) dv/run.py --coverage $(BENCHES)
 
 # Software register header against the register map that the top bench checks
 test-header:

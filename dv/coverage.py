@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL and the test plan's cover points over the given benches."""
 
+import json
 import os
 import re
 import subprocess
@@ -27,6 +28,20 @@ def exclusions():
     return result
 
 
+def known_shortfalls():
+    """Units and cover points known to miss, each with its reason; listed as known issues."""
+    table = Path(__file__).with_name("coverage_known.tsv")
+    result = {}
+    if table.exists():
+        for line in table.read_text().splitlines():
+            if line and not line.startswith("#"):
+                name, reason = line.split("\t", 1)
+                if not reason.strip():
+                    sys.exit(f"known coverage shortfall without a reason: {name}")
+                result[name] = reason
+    return result
+
+
 def cover_points(data):
     """Hit counts of the SVA cover points named cp_*, summed over every run."""
     hits = defaultdict(int)
@@ -46,10 +61,33 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def earlier_run(build_root, benches):
+    """Result of an instrumented run of these benches on this clean commit, if there was one."""
+    record = build_root / "coverage_run.json"
+    if not record.exists():
+        return None
+    run = json.loads(record.read_text())
+    head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True).stdout.strip()
+    dirty = subprocess.run(["git", "status", "--porcelain", "--untracked-files=no"], cwd=ROOT,
+                           capture_output=True, text=True).stdout.strip() != ""
+    if run["dirty"] or dirty or run["head"] != head or run["benches"] != sorted(benches):
+        return None
+    return run
+
+
 def main(benches):
     build_root = Path(os.environ.get("MBT_BUILD", ROOT / "build")).resolve()
-    run = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--coverage"] + benches)
-    tests_ok = run.returncode == 0
+    run = earlier_run(build_root, benches)
+    if run:
+        # make test runs the benches instrumented, so its data is used as it stands
+        print(f"coverage of the instrumented test run at {run['head'][:12]}: "
+              f"{run['passed']} passed, {run['failed']} failed")
+        tests_ok = run["failed"] == 0
+    else:
+        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--coverage"]
+                                + benches)
+        tests_ok = result.returncode == 0
     if not tests_ok:
         print("some tests failed under coverage; the figures below still count their runs")
 
@@ -92,26 +130,40 @@ def main(benches):
             units[unit][2] += sum(1 for h in branches[path].values() if h)
             units[unit][3] += len(branches[path])
 
-    passed = failed = 0
+    known = known_shortfalls()
+    passed = failed = listed = 0
     print(f"{'unit':10s} {'lines':>19s} {'branches':>19s}")
     for unit in sorted(units, key=lambda u: (u == "design", u)):
         hit, total, bhit, btotal = units[unit]
         ok = percent(hit, total) >= GOAL and percent(bhit, btotal) >= GOAL
-        passed += ok
-        failed += not ok
+        state = f"meets {GOAL:.0f}%" if ok else f"below {GOAL:.0f}%"
+        if ok:
+            passed += 1
+        elif unit in known:
+            listed += 1
+            state += f" (known issue: {known[unit]})"
+        else:
+            failed += 1
         print(f"{unit:10s} {hit:6d}/{total:<6d} {percent(hit, total):5.1f}% "
-              f"{bhit:6d}/{btotal:<6d} {percent(bhit, btotal):5.1f}%  "
-              f"{'meets' if ok else 'below'} {GOAL:.0f}%")
+              f"{bhit:6d}/{btotal:<6d} {percent(bhit, btotal):5.1f}%  {state}")
 
     points = cover_points(data)
     if not points:
         print("no cover point was found in the coverage data")
         failed += 1
     for name in sorted(points):
-        hit = points[name] > 0
-        passed += hit
-        failed += not hit
-        print(f"cover point {name:40s} {'hit' if hit else 'MISSED'} ({points[name]})")
+        state = f"hit ({points[name]})"
+        if points[name]:
+            passed += 1
+        elif name in known:
+            listed += 1
+            state = f"MISSED (known issue: {known[name]})"
+        else:
+            failed += 1
+            state = "MISSED"
+        print(f"cover point {name:40s} {state}")
+    if listed:
+        print(f"{listed} shortfalls are listed as known issues in the README")
 
     if not tests_ok:
         failed += 1

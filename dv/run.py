@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shlex
@@ -136,7 +137,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("benches", nargs="+")
     parser.add_argument("--test", action="append", help="run only these tests")
-    parser.add_argument("--timeout", type=int, default=900)
+    # Each test has a cycle watchdog; the wall-clock limit only catches a hung simulator
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--builds", type=int, default=3, help="benches built at once")
     parser.add_argument("--coverage", action="store_true")
@@ -192,6 +194,15 @@ def main():
             print(f"{state:40s} {name} [{seconds:.0f} s]", flush=True)
     if known:
         print(f"{known} known-fail tests ran; they are listed as known issues in the README")
+    if opts.coverage and not opts.test:
+        # Lets make coverage take this run's data instead of running every test again
+        head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                              text=True).stdout.strip()
+        dirty = subprocess.run(["git", "status", "--porcelain", "--untracked-files=no"], cwd=ROOT,
+                               capture_output=True, text=True).stdout.strip() != ""
+        (build_root / "coverage_run.json").write_text(json.dumps(
+            {"benches": sorted(opts.benches), "passed": passed, "failed": failed,
+             "head": head, "dirty": dirty}))
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
