@@ -14,7 +14,8 @@ SYN_THREADS ?= 4
 SYN_EFFORT ?= medium
 ifdef UNIT
 SYN_TOP := $(if $(filter command line,$(origin TOP)),$(TOP),mbt_$(UNIT))
-SYN_LISTS := rtl/common/common.f rtl/$(UNIT)/$(UNIT).f
+# The holdover and measurement units use adders and multipliers of the tracking unit
+SYN_LISTS := rtl/common/common.f $(if $(filter track,$(UNIT)),,rtl/track/track.f) rtl/$(UNIT)/$(UNIT).f
 else
 SYN_TOP := $(TOP)
 SYN_LISTS := $(FILELIST)
