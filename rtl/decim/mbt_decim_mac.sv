@@ -151,8 +151,15 @@ module mbt_decim_mac #(
   logic [CHUNK_W-1:0] high_carry_q;
   logic [  CHUNK_W:0] low_total;
 
-  assign low_total = (CHUNK_W + 1)'(ring_q[0].sum_word[CHUNK_W-1:0])
-      + (CHUNK_W + 1)'(ring_q[0].carry_word[CHUNK_W-1:0]);
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_low_add (
+      .a_i    (ring_q[0].sum_word[CHUNK_W-1:0]),
+      .b_i    (ring_q[0].carry_word[CHUNK_W-1:0]),
+      .carry_i(1'b0),
+      .sum_o  (low_total[CHUNK_W-1:0]),
+      .carry_o(low_total[CHUNK_W])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,6 +180,19 @@ module mbt_decim_mac #(
   end
 
   // Upper chunk
+  logic [CHUNK_W-1:0] high_total;
+  logic               unused_high_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_high_add (
+      .a_i    (high_sum_q),
+      .b_i    (high_carry_q),
+      .carry_i(low_carry_q),
+      .sum_o  (high_total),
+      .carry_o(unused_high_carry)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
@@ -180,7 +200,7 @@ module mbt_decim_mac #(
     end else begin
       valid_o <= low_valid_q && !flush_i;
       if (low_valid_q) begin
-        sum_o <= {high_sum_q + high_carry_q + CHUNK_W'(low_carry_q), low_q};
+        sum_o <= {high_total, low_q};
       end
     end
   end
