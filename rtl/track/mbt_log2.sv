@@ -76,26 +76,64 @@ module mbt_log2
   end
 
   // Table and interpolation
-  logic [16:0] base_q;
-  logic [16:0] delta_q;
-  logic [ 9:0] fraction_q;
-  logic [26:0] product_q;
-  logic [26:0] product_qq;
-  logic [16:0] base_p_q;
-  logic [16:0] base_pp_q;
-  logic [ 5:0] lead_p_q   [3];
-  logic        zero_p_q   [3];
+  // The product takes two clocks: the rows of delta * fraction are reduced to
+  // carry-save form in the first and one prefix add resolves them in the
+  // second.
+  localparam int unsigned DELTA_W = 17;
+  localparam int unsigned FRACTION_W = 10;
+  localparam int unsigned PRODUCT_W = DELTA_W + FRACTION_W;
+
+  logic [   DELTA_W-1:0]                base_q;
+  logic [   DELTA_W-1:0]                delta_q;
+  logic [FRACTION_W-1:0]                fraction_q;
+  logic [ PRODUCT_W-1:0]                product_sum_q;
+  logic [ PRODUCT_W-1:0]                product_carry_q;
+  logic [ PRODUCT_W-1:0]                product_qq;
+  logic [   DELTA_W-1:0]                base_p_q;
+  logic [   DELTA_W-1:0]                base_pp_q;
+  logic [           5:0]                lead_p_q             [3];
+  logic                                 zero_p_q             [3];
+
+  logic [FRACTION_W-1:0][PRODUCT_W-1:0] product_rows;
+  logic [ PRODUCT_W-1:0]                product_sum;
+  logic [ PRODUCT_W-1:0]                product_carry;
+  logic [ PRODUCT_W-1:0]                product;
+  logic                                 unused_product_carry;
+
+  for (genvar row = 0; row < FRACTION_W; row++) begin : g_row
+    assign product_rows[row] = fraction_q[row] ? PRODUCT_W'(delta_q) << row : '0;
+  end
+
+  mbt_carry_save_tree #(
+      .ROWS (FRACTION_W),
+      .WIDTH(PRODUCT_W)
+  ) u_product_tree (
+      .rows_i (product_rows),
+      .sum_o  (product_sum),
+      .carry_o(product_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(PRODUCT_W)
+  ) u_product_add (
+      .a_i    (product_sum_q),
+      .b_i    (product_carry_q),
+      .carry_i(1'b0),
+      .sum_o  (product),
+      .carry_o(unused_product_carry)
+  );
 
   always_ff @(posedge clk_i) begin
-    base_q      <= LOG2_FRAC[7'(mantissa_q[15:10])];
-    delta_q     <= LOG2_FRAC[7'(mantissa_q[15:10])+7'd1] - LOG2_FRAC[7'(mantissa_q[15:10])];
-    fraction_q  <= mantissa_q[9:0];
-    product_q   <= delta_q * fraction_q;
-    product_qq  <= product_q;
-    base_p_q    <= base_q;
-    base_pp_q   <= base_p_q;
-    lead_p_q[0] <= lead_qq;
-    zero_p_q[0] <= zero_qq;
+    base_q          <= LOG2_FRAC[7'(mantissa_q[15:10])];
+    delta_q         <= LOG2_FRAC[7'(mantissa_q[15:10])+7'd1] - LOG2_FRAC[7'(mantissa_q[15:10])];
+    fraction_q      <= mantissa_q[9:0];
+    product_sum_q   <= product_sum;
+    product_carry_q <= product_carry;
+    product_qq      <= product;
+    base_p_q        <= base_q;
+    base_pp_q       <= base_p_q;
+    lead_p_q[0]     <= lead_qq;
+    zero_p_q[0]     <= zero_qq;
     for (int i = 1; i < 3; i++) begin
       lead_p_q[i] <= lead_p_q[i-1];
       zero_p_q[i] <= zero_p_q[i-1];
