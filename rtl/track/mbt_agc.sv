@@ -160,16 +160,93 @@ module mbt_agc
   // ---------------------------------------------------------------------------
   // Gain loop
   // ---------------------------------------------------------------------------
-  logic signed [15:0] gain_q;
-  logic signed [18:0] gain_error;
-  logic signed [18:0] gain_next;
-  logic               limit_low;
-  logic               limit_high;
+  // The limit tests compare the step with the room left below each limit, so
+  // that they run beside the add of the step instead of after it. Neither
+  // side overflows LOOP_W bits, so the tests match those on the new gain.
+  localparam int unsigned LOOP_W = 20;
 
-  assign gain_error = 19'($signed({1'b0, cfg_i.target})) - 19'(power_log2_q);
-  assign gain_next  = 19'(gain_q) + (gain_error >>> (cfg_i.loop_shift + 4'd1));
-  assign limit_low  = gain_next < 19'(GAIN_MIN);
-  assign limit_high = gain_next > 19'(cfg_i.gain_max);
+  logic signed [      15:0] gain_q;
+  logic        [LOOP_W-1:0] gain_error;
+  logic signed [LOOP_W-1:0] gain_step;
+  logic        [LOOP_W-1:0] gain_next;
+  logic        [LOOP_W-1:0] room_low;
+  logic        [LOOP_W-1:0] room_high;
+  logic        [LOOP_W-1:0] below_low;
+  logic        [LOOP_W-1:0] above_high;
+  logic        [       5:0] unused_loop_carry;
+  logic                     limit_low;
+  logic                     limit_high;
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_error_add (
+      .a_i    (LOOP_W'($signed({1'b0, cfg_i.target}))),
+      .b_i    (~LOOP_W'(power_log2_q)),
+      .carry_i(1'b1),
+      .sum_o  (gain_error),
+      .carry_o(unused_loop_carry[0])
+  );
+
+  assign gain_step = $signed(gain_error) >>> (cfg_i.loop_shift + 4'd1);
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_next_add (
+      .a_i    (LOOP_W'(gain_q)),
+      .b_i    (gain_step),
+      .carry_i(1'b0),
+      .sum_o  (gain_next),
+      .carry_o(unused_loop_carry[1])
+  );
+
+  // Room to each limit
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_room_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(gain_q)),
+      .carry_i(1'b1),
+      .sum_o  (room_low),
+      .carry_o(unused_loop_carry[2])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_room_high_add (
+      .a_i    (LOOP_W'(cfg_i.gain_max)),
+      .b_i    (~LOOP_W'(gain_q)),
+      .carry_i(1'b1),
+      .sum_o  (room_high),
+      .carry_o(unused_loop_carry[3])
+  );
+
+  // Limit tests, by the sign of a difference
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_low_test (
+      .a_i    (gain_step),
+      .b_i    (~room_low),
+      .carry_i(1'b1),
+      .sum_o  (below_low),
+      .carry_o(unused_loop_carry[4])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_high_test (
+      .a_i    (room_high),
+      .b_i    (~gain_step),
+      .carry_i(1'b1),
+      .sum_o  (above_high),
+      .carry_o(unused_loop_carry[5])
+  );
+
+  assign limit_low  = below_low[LOOP_W-1];
+  assign limit_high = above_high[LOOP_W-1];
+
+  logic unused_loop;
+  assign unused_loop = ^{unused_loop_carry, below_low[LOOP_W-2:0], above_high[LOOP_W-2:0],
+                         gain_next[LOOP_W-1:16]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
