@@ -42,6 +42,8 @@ module mbt_divider #(
   logic [    CHUNK_W-1:0] trial_chunk;
   logic [    CHUNK_W-1:0] divisor_chunk;
   logic [      CHUNK_W:0] chunk_diff;
+  logic [    CHUNK_W-1:0] chunk_sum;
+  logic                   chunk_carry;
   logic                   borrow_in;
   logic                   last_chunk;
   logic [      PAD_W-1:0] diff_full;
@@ -56,14 +58,30 @@ module mbt_divider #(
   always_comb begin
     trial_chunk   = '0;
     divisor_chunk = '0;
-    diff_full     = diff_q;
     for (int unsigned k = 0; k < CHUNKS; k++) begin
       if (32'(chunk_q) == k) begin
         trial_chunk   = trial_pad[k*CHUNK_W+:CHUNK_W];
         divisor_chunk = divisor_pad[k*CHUNK_W+:CHUNK_W];
       end
     end
-    chunk_diff = {1'b0, trial_chunk} - {1'b0, divisor_chunk} - (CHUNK_W + 1)'(borrow_in);
+  end
+
+  // Trial subtraction as a prefix add of the complement, since a plain
+  // subtraction is built as a ripple chain that misses the clock
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_subtract (
+      .a_i    (trial_chunk),
+      .b_i    (~divisor_chunk),
+      .carry_i(!borrow_in),
+      .sum_o  (chunk_sum),
+      .carry_o(chunk_carry)
+  );
+
+  assign chunk_diff = {!chunk_carry, chunk_sum};
+
+  always_comb begin
+    diff_full = diff_q;
     for (int unsigned k = 0; k < CHUNKS; k++) begin
       if (32'(chunk_q) == k) begin
         diff_full[k*CHUNK_W+:CHUNK_W] = chunk_diff[CHUNK_W-1:0];
