@@ -141,6 +141,80 @@ Second review
        verified line and hands over the strongest.
      - ``make test-acq``: ``sideband``.
 
+Third review
+------------
+
+A later round changed the architecture in six places: the halfband histories
+moved into RAM, the record stream gained a prefetch buffer, the loops got a
+new third-order prototype and handover rules, holdover and the sequencer got
+new counting and lock rules, the sine was redesigned for one rounding, and the
+acquisition takes the noise density off the window bins. These changes were
+reviewed from the documents alone in the same way. The reviewers recomputed
+the bank accesses per pass at R = 16, the sine error budget and spur bound,
+the third-order noise bandwidth and coefficient table, the largest Bn T table,
+the held-rate bound and the acquisition bias table, and found them right. They
+worked the prefetch buffer through steady streaming, TREADY falling in a
+refill clock, a long stall and a shared RAM, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A C/N0 interval that was mostly SEARCH and VERIFY ends just after the
+       seed. With LOSS_COUNT = 1 its low result counts, because the owner was
+       only checked in the result's clock, and a newly verified carrier goes
+       to HOLDOVER.
+     - medium
+     - Each interval carries an owner flag, cleared by any tick that neither
+       a loop nor the holdover unit owns. Only results of intervals with the
+       flag set count.
+     - ``make test-holdover_ind`` with the updated model; ``make test-top``:
+       ``seq_low_search``.
+   * - With a long handover (2,000 updates) and the reset lock dwell, the
+       lock level rises while the FLL terms are still in, so an interval from
+       the handover qualifies and loads the held rate.
+     - medium
+     - The lock level rises only after the handover has ended, with the dwell
+       counted from the later of lock and handover end.
+     - ``make formal``: ``sequencer_holdover`` (``locked_after_dwell``);
+       ``make test-holdover_ind``.
+   * - The lock dwell was sized from the second-order transient, while the
+       held rate comes from the loop only with the third-order loop, whose
+       slowest mode is slower.
+     - low
+     - The holdover document sizes the dwell from the third-order loop (four
+       time constants of 128 ms).
+     - Document only.
+   * - Nothing bounded the noise of the rate that the FLL hands to the
+       third-order PLL, which the PLL sees as a rate step.
+     - low
+     - A FLL design rule in the tracking document: three times the RMS rate
+       noise of the converged FLL stays below the PLL's rate-step limit.
+     - Document only; ``make test-track``: ``rate_step_handover``.
+   * - The product correction of the multiply-accumulate, as written, did not
+       restore the signed product for a negative coefficient.
+     - low
+     - The text was incomplete, not the design. The decimation document now
+       states that the row of coefficient bit 17 is inverted and gives a
+       worked example.
+     - ``make test-decim`` (bit-exact).
+   * - The interface document used a dump delay that was defined nowhere, and
+       the measurement document still named a COMMIT as the only restart.
+     - low
+     - The defined result latency is named, and the restart on entry to IDLE
+       is listed.
+     - Document only.
+   * - The sine is wider than the 18 bits that the requirements name, and no
+       document said so.
+     - low
+     - Kept at 22 bits, because the error budget needs it for 110 dBc. The
+       front-end document and the README state the departure.
+     - ``make test-frontend``: the spur searches.
+
 Changes after the review
 ------------------------
 
