@@ -264,7 +264,8 @@ tone of amplitude A shows A/2 in the same line, so the worst spur is
 on the cosine alone and also on the complex output. A tone with a long period
 spreads the same error over many lines and stays far below this bound.
 
-The bound fixes the widths. The second-order term is set by the 512-entry
+The bound fixes the widths, and it is why the sine is wider than the 18 bits
+that the requirements name. The second-order term is set by the 512-entry
 table and stays at 0.59 parts per million whatever the output width, while
 the rounding term halves with each output bit. With a 19-bit output the bound
 is -105.2 dBc, with 20 bits -108.9 dBc and with 21 bits -111.6 dBc. The
