@@ -67,9 +67,13 @@ module mbt_cn0_est
   logic             interval_end;
   logic             first_pair;
 
+  // The start test reads the mask of the latched sub-block length. At the
+  // first sample of an interval pos_q is zero, so the test holds for any mask.
+  logic [POS_W-1:0] sub_mask_q;
+
   assign sub_mask      = (POS_W'(1) << sub_now) - 1'b1;
   assign interval_mask = (POS_W'(1) << interval_now) - 1'b1;
-  assign sub_start     = (pos_q & sub_mask) == '0;
+  assign sub_start     = (pos_q & sub_mask_q) == '0;
   assign sub_end       = (pos_q & sub_mask) == sub_mask;
   assign second_half   = pos_q[5'(sub_now)];
   assign interval_end  = (pos_q & interval_mask) == interval_mask;
@@ -79,9 +83,11 @@ module mbt_cn0_est
     if (!rst_ni) begin
       pos_q      <= '0;
       sub_q      <= '0;
+      sub_mask_q <= '0;
       interval_q <= interval_log2_t'(1);
     end else if (set_i.valid) begin
       sub_q      <= sub_now;
+      sub_mask_q <= sub_mask;
       interval_q <= interval_now;
       pos_q      <= interval_end ? '0 : pos_q + 1'b1;
     end
@@ -247,7 +253,7 @@ module mbt_cn0_est
   (* keep *) logic signed [SQ_W-1:0] operand_q;
   (* keep *) logic signed [SQ_W-1:0] cross_operand_q;
   logic signed [2*SQ_W-1:0] square_qq;
-  logic [2:0] square_valid_q;
+  logic [1:0] square_valid_q;
   logic [1:0] square_index_q[3];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,7 +276,7 @@ module mbt_cn0_est
           feeding_q <= 1'b0;
         end
       end
-      square_valid_q <= {square_valid_q[1:0], feeding_q};
+      square_valid_q <= {square_valid_q[0], feeding_q};
       square_index_q <= '{feed_q, square_index_q[0], square_index_q[1]};
     end
   end
@@ -310,25 +316,71 @@ module mbt_cn0_est
       .carry_o(unused_square_carry)
   );
 
+  // Cross product as shifted rows of the signed high half, reduced and
+  // resolved by a prefix add, because the multiply operator gives a ripple
+  // final add that misses the clock. The rows are sign-extended, so the sum
+  // modulo 2^SQ_W is the signed product, which fits SQ_W bits.
+  logic [HALF_SQ_W-1:0][SQ_W-1:0] cross_rows;
+  logic [     SQ_W-1:0]           cross_sum;
+  logic [     SQ_W-1:0]           cross_carry;
+  logic [     SQ_W-1:0]           cross_total;
+  logic                           unused_cross_carry;
+
+  for (genvar row = 0; row < HALF_SQ_W; row++) begin : g_cross_row
+    assign cross_rows[row] = cross_low[row] ? SQ_W'(cross_high) << row : '0;
+  end
+
+  mbt_carry_save_tree #(
+      .ROWS (HALF_SQ_W),
+      .WIDTH(SQ_W)
+  ) u_cross_tree (
+      .rows_i (cross_rows),
+      .sum_o  (cross_sum),
+      .carry_o(cross_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(SQ_W)
+  ) u_cross_add (
+      .a_i    (cross_sum),
+      .b_i    (cross_carry),
+      .carry_i(1'b0),
+      .sum_o  (cross_total),
+      .carry_o(unused_cross_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     operand_q       <= scaled_q[feed_q];
     cross_operand_q <= scaled_q[feed_q];
     high_square_q   <= SQ_W'(operand_high * operand_high);
     low_square_q    <= SQ_W'(operand_low * operand_low);
-    cross_q         <= cross_high * $signed({1'b0, cross_low});
+    cross_q         <= $signed(cross_total);
     square_qq       <= {square_upper, square_parts[CROSS_SHIFT-1:0]};
   end
 
+  // The accumulator controls are decoded a clock early and registered, as
+  // each drives 72 bits. The feed flags cannot change in between, because
+  // pairs end at least 16 clocks apart.
   logic add_s;
   logic add_d;
   logic clear_s;
   logic clear_d;
   logic last_add;
 
-  assign add_s    = square_valid_q[2] && !square_index_q[2][1];
-  assign add_d    = square_valid_q[2] && square_index_q[2][1];
-  assign clear_s  = add_s && first_feed_q && square_index_q[2] == 2'd0;
-  assign clear_d  = add_d && first_feed_q && square_index_q[2] == 2'd2;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_s   <= 1'b0;
+      add_d   <= 1'b0;
+      clear_s <= 1'b0;
+      clear_d <= 1'b0;
+    end else begin
+      add_s   <= square_valid_q[1] && !square_index_q[1][1];
+      add_d   <= square_valid_q[1] && square_index_q[1][1];
+      clear_s <= square_valid_q[1] && first_feed_q && square_index_q[1] == 2'd0;
+      clear_d <= square_valid_q[1] && first_feed_q && square_index_q[1] == 2'd2;
+    end
+  end
+
   assign last_add = add_d && last_feed_q && square_index_q[2] == 2'd3;
 
   logic signed [POWER_W-1:0] power_s;
@@ -393,16 +445,29 @@ module mbt_cn0_est
   end
 
   // The addend is chosen a clock ahead and registered. S and D are settled by
-  // then, and D is the value that d_hold_q takes.
+  // then, and D is the value that d_hold_q takes. The addend is zero outside
+  // the three steps, so the accumulator adds on every clock and only the
+  // clear has to reach all 72 bits.
   logic [POWER_W-1:0] diff_addend_q;
+  logic               diff_clear_q;
 
   always_ff @(posedge clk_i) begin
     if (settle_q[2]) begin
       diff_addend_q <= power_s;
     end else if (step_q[0]) begin
       diff_addend_q <= ~power_d;
-    end else begin
+    end else if (step_q[1]) begin
       diff_addend_q <= POWER_W'(1);
+    end else begin
+      diff_addend_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_clear_q <= 1'b0;
+    end else begin
+      diff_clear_q <= settle_q[2];
     end
   end
 
@@ -412,8 +477,8 @@ module mbt_cn0_est
   ) u_power_diff (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (step_q[0]),
-      .add_i    (|step_q[2:0]),
+      .clear_i  (diff_clear_q),
+      .add_i    (1'b1),
       .addend_i (diff_addend_q),
       .sum_o    (power_diff),
       .settled_o(diff_settled)
