@@ -75,14 +75,14 @@ def replay(out, cfg, fail):
         elif kind == "X":
             timeouts.append(int(words[2]))
         elif kind == "T":
-            re, im, freq, rate, locked = (int(w) for w in words[1:6])
+            re, im, freq, rate, locked, owner = (int(w) for w in words[1:7])
             if tick in loads:
                 if hold.pending is not None:
                     fail.expect(False, f"load at tick {tick} while an interval waits")
                 want = hold.load(hold.tau)
                 load_checks.append((tick, want, loads[tick]))
             last, interval_log2, result = cn0_model.sample(re, im)
-            hold.tick(freq, rate, bool(locked), last, interval_log2)
+            hold.tick(freq, rate, bool(locked), last, interval_log2, owner in COUNTING_OWNERS)
             if result is not None:
                 expected_results.append(result)
             ticks.append((carrier[0], carrier[1], freq, rate, locked))

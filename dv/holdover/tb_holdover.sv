@@ -164,8 +164,8 @@ module tb_holdover;
       if (cn0.tick) begin
         freq_value = nco_status.freq;
         rate_value = nco_status.rate;
-        $fdisplay(events, "T %0d %0d %0d %0d %0d", set_re_q, set_im_q, freq_value, rate_value,
-                  locked);
+        $fdisplay(events, "T %0d %0d %0d %0d %0d %0d", set_re_q, set_im_q, freq_value, rate_value,
+                  locked, int'(owner));
         tick_cycle.push_back(cycle);
         tick_index <= tick_index + 1;
       end

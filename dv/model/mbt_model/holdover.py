@@ -119,6 +119,7 @@ class Holdover:
         self.tau = 0
         self.first_tick = True
         self.lock_all = False
+        self.owned_all = False
         self.freq_sum = 0
         self.loop_rate = 0
         self.freq = 0
@@ -161,8 +162,9 @@ class Holdover:
         if not level:
             self.held = 0
 
-    def tick(self, freq, rate, locked, last, interval_log2):
-        """One loop sample. Returns its label."""
+    def tick(self, freq, rate, locked, last, interval_log2, owned=True):
+        """One loop sample, owned while a loop or the holdover unit has the NCO. Returns its
+        label."""
         label = self.tau
         seed_here = self.seed_armed
         if seed_here:
@@ -174,11 +176,12 @@ class Holdover:
             self.freq_sum = 0
         self.freq_sum += freq
         self.lock_all = (self.first_tick or self.lock_all) and locked and not seed_here
+        self.owned_all = (self.first_tick or self.owned_all) and owned
         self.first_tick = last
         if last:
             assert self.pending is None, "interval ended before the previous one was processed"
             self.pending = (self.freq_sum, self.loop_rate, self.lock_all, label, interval_log2,
-                            self.cfg["loop_decim"])
+                            self.cfg["loop_decim"], self.owned_all)
         self.tau = (self.tau + self.cfg["loop_decim"]) & TIME_MASK
         return label
 
@@ -199,11 +202,13 @@ class Holdover:
         return held, (self.rate if held == value else 0), hit
 
     def cn0_result(self, cn0, no_signal, owned=True):
+        """The counts move only when the owner in the valid clock (owned) and on every tick
+        of the waiting interval was a loop or the holdover unit."""
         c = self.cfg
         self.last_cn0 = cn0
         below = no_signal or cn0 < c["loss_thresh"]
         above = (not no_signal) and cn0 >= c["recovery_thresh"]
-        if owned:
+        if owned and self.pending is not None and self.pending[6]:
             self.below = min(self.below + 1, 255) if below else 0
             self.above = min(self.above + 1, 255) if above else 0
         if self.hold:
@@ -219,7 +224,7 @@ class Holdover:
 
     def interval_end(self, cn0_bad):
         c = self.cfg
-        freq_sum, loop_rate, lock_all, label_last, interval_log2, decim = self.pending
+        freq_sum, loop_rate, lock_all, label_last, interval_log2, decim, _ = self.pending
         self.pending = None
         qualify = lock_all and not cn0_bad and self.seeded
         span = decim << interval_log2
