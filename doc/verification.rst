@@ -79,9 +79,14 @@ Benches
        scintillation, estimates seeded at verification, a held ramp that
        reaches either tracking limit, loss and recovery counts held through a
        search and cleared by a seed (also one in the clock of a C/N0 result),
-       a stop in HOLDOVER before its load is written, and the first
-       qualifying interval after the lock dwell with the rate of the
-       third-order loop or the seed, against the held-rate bound.
+       faded intervals that start while the search or the host owns the NCO
+       and end while a loop owns it (they must not count), a stop in
+       HOLDOVER before its load is written, and the first qualifying interval
+       after the lock dwell, counted from the end of the handover, with the
+       rate of the third-order loop or the seed, against the held-rate bound.
+       The reduced sequencer raises ``locked_i`` as :doc:`control` describes,
+       with the handover end taken a fixed number of loop samples after PLL
+       entry.
    * - ``meas``
      - ``mbt_meas``
      - Channel-0 power over 60 dB, a channel 35 dB below channel 0,

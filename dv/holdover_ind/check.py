@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 from mbt_model import holdover_ind as model  # noqa: E402
 
 MAX_SHOWN = 10
-STATE_NAMES = ["ACQ", "FLL", "PLL", "HOLD", "REACQ"]
+STATE_NAMES = ["ACQ", "FLL", "PLL", "HOLD", "REACQ", "IDLE"]
 
 
 class Failure(Exception):
@@ -84,25 +84,26 @@ def read_logs(out):
     return samples, transitions, ticks, results, updates, loads, seeds, loop_rates
 
 
-# NCO owners in which the C/N0 counts move
+# NCO owners in which the C/N0 counts move, and the bench states that give them
 COUNTING_OWNERS = (2, 3)
+OWNING_STATES = (1, 2, 3)
 
 
-def count_timeline(settings, results, seeds):
+def count_timeline(settings, results, seeds, owned_intervals):
     """Loss and recovery counts in clock order: (cycle, below, above, held) after each event.
 
-    A result counts only while a loop or the holdover unit owns the NCO, and a
-    seed clears both counts, winning over a result in the same clock."""
+    A seed clears both counts and wins over a result in the same clock."""
     counter = model.Holdover(settings)
-    events = [(cycle, 0, None) for cycle in seeds]
-    events += [(result["cycle"], 1, result) for result in results]
+    events = [(cycle, 0, None, False) for cycle in seeds]
+    events += [(result["cycle"], 1, result, owned)
+               for result, owned in zip(results, owned_intervals)]
     timeline = []
     seed_cycles = set(seeds)
-    for cycle, kind, result in sorted(events, key=lambda e: (e[0], e[1])):
+    for cycle, kind, result, owned in sorted(events, key=lambda e: (e[0], e[1])):
         if kind == 0:
             counter.clear_counts()
         else:
-            counter.count(result, result["hold"], result["owner"] in COUNTING_OWNERS,
+            counter.count(result, result["hold"], result["owner"] in COUNTING_OWNERS, owned,
                           cycle in seed_cycles)
         timeline.append((cycle, counter.below, counter.above, counter.held))
     return timeline
@@ -139,7 +140,8 @@ def replay(settings, samples, ticks, results, seeds, loop_rates, report):
         loop_rate = None
         while pending_rates and pending_rates[0][0] <= tick["cycle"]:
             loop_rate = pending_rates.pop(0)[1]
-        holdover.tick(label, sample["freq"], sample["rate"], sample["locked"], loop_rate)
+        holdover.tick(label, sample["freq"], sample["rate"], sample["locked"], loop_rate,
+                      sample["state"] in OWNING_STATES)
         if pending_seeds and pending_seeds[0] <= tick["cycle"]:
             pending_seeds.pop(0)
             holdover.seed(sample["freq"], sample["rate"], label)
@@ -439,7 +441,8 @@ def main():
     expected_results, expected_updates, ends, snapshots = replay(settings, samples, ticks,
                                                                  results, seeds, loop_rates,
                                                                  report)
-    timeline = count_timeline(settings, results, seeds)
+    timeline = count_timeline(settings, results, seeds,
+                              [update["owned"] for update in expected_updates])
     compare(settings, expected_results, expected_updates, results, updates, timeline, report)
     load_info = list(check_loads(settings, samples, ticks, updates, ends, loads, snapshots,
                                  report))
@@ -564,6 +567,28 @@ def main():
                       "a load was written after the stop")
         print(f"stop_in_hold: HOLDOVER at sample {stop} for one sample, "
               f"{sum(1 for l in loads if l['tick'] >= stop)} loads after it")
+    elif args.test == "owner_interval":
+        size = 1 << interval_log2
+        loss_thresh = model.signed(settings["loss_thresh"], 16)
+        print(f"owner_interval: {len(entered)} HOLDOVER entries")
+        report.expect(not entered, "HOLDOVER entered after a seed on a strong carrier")
+        for mixed in truth["mixed"]:
+            k = next((k for k, end in enumerate(ends) if end >= mixed), None)
+            if k is None or k >= len(updates):
+                report.fail(f"no update for the interval that holds sample {mixed}")
+                continue
+            begin = ends[k] + 1 - size
+            first_state = samples[begin]["state"]
+            last_state = samples[ends[k]]["state"]
+            weak = expected_results[k]["no_signal"] or expected_results[k]["cn0"] < loss_thresh
+            print(f"interval {k}: {STATE_NAMES[first_state]} to {STATE_NAMES[last_state]}, "
+                  f"C/N0 {expected_results[k]['cn0'] / 256:.1f} dB-Hz, owned {expected_updates[k]['owned']}, low {updates[k]['low']}")
+            report.expect(first_state not in OWNING_STATES and last_state in OWNING_STATES,
+                          f"interval {k} does not start outside the loops and end in one")
+            report.expect(weak, f"interval {k} is not below the loss threshold")
+            report.expect(not expected_updates[k]["owned"], f"interval {k} owned in the model")
+            report.expect(not updates[k]["low"] and not updates[k]["loss"],
+                          f"update {k}: the interval counted toward loss")
     elif args.test in ("rate_third", "rate_second"):
         check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:

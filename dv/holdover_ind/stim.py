@@ -37,6 +37,7 @@ def base_settings(seed):
         "limit_hi": (1 << 63) - 1,
         "third_order": 1,
         "lock_dwell": 0,
+        "handover_samples": 0,
         "loop_rate_every": 4,
         "stale_loop_rate": 0,
         "seed_rate_error": 0,
@@ -271,11 +272,13 @@ def seed_on_result(seed, rng):
 
 
 def rate_after_lock(seed, rng, third_order):
-    # The FLL hands over a rate 300 Hz/s off. The first qualifying interval takes
-    # the loop's rate state (third order) or keeps the seeded rate (second order).
+    # The FLL hands over a rate 300 Hz/s off, which stays in the NCO until the
+    # handover ends. The first qualifying interval takes the loop's rate state
+    # (third order) or keeps the seeded rate (second order).
     settings, scenario = tracked(seed, rng, 16.0, 3000.0)
     settings["third_order"] = third_order
     settings["lock_dwell"] = 1000
+    settings["handover_samples"] = 400
     settings["seed_rate_error"] = model.hz_to_rate(300.0)
     settings["stale_loop_rate"] = model.hz_to_rate(-1234.0)
     return settings, scenario, {}
@@ -300,6 +303,30 @@ def stop_in_hold(seed, rng):
     return settings, scenario, {"stop": stop}
 
 
+def owner_interval(seed, rng):
+    # Two faded intervals that start while the search or the host owns the NCO and
+    # end in PLL after a seed. Their results come after the seed and must not count,
+    # or a loss count of 1 would send the strong carrier to HOLDOVER.
+    settings = base_settings(seed)
+    settings.update(loss_count=1)
+    settings["bw_db"] = model.bw_db_word(5000.0, 0)
+    interval = 1 << settings["interval_log2"]
+    scenario = Scenario(settings, 24 * interval / 5000.0, rng)
+    scenario.rate_hz[:] = 1000.0
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ - 300.0)
+
+    search_seed = 2 * interval + 700
+    scenario.fade_db[:3 * interval] = -40.0
+    scenario.events[search_seed] = 1
+
+    stop = 11 * interval + 500
+    host_seed = 13 * interval + 800
+    scenario.fade_db[stop:14 * interval] = -40.0
+    scenario.events[stop] = 4
+    scenario.events[host_seed] = 1
+    return settings, scenario, {"mixed": [search_seed, host_seed]}
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -317,6 +344,7 @@ TESTS = {
     "rate_third": rate_third,
     "rate_second": rate_second,
     "stop_in_hold": stop_in_hold,
+    "owner_interval": owner_interval,
 }
 
 

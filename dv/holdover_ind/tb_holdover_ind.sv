@@ -257,6 +257,8 @@ module tb_holdover_ind;
   int unsigned timeouts;
   int unsigned lock_dwell;
   int unsigned lock_run;
+  int unsigned handover_samples;
+  bit handover_done;
   int unsigned loop_rate_every;
   longint seed_rate_error;
   bit seed_on_result;
@@ -306,6 +308,7 @@ module tb_holdover_ind;
     limit_hi = freq_t'(setting("limit_hi"));
     third_order = setting("third_order") != 0;
     lock_dwell = int'(setting("lock_dwell"));
+    handover_samples = int'(setting("handover_samples"));
     loop_rate_every = int'(setting("loop_rate_every"));
     seed_rate_error = setting("seed_rate_error");
     loop_rate = rate_t'(setting("stale_loop_rate"));
@@ -389,9 +392,10 @@ module tb_holdover_ind;
       end
 
       // NCO
+      handover_done = state == SEQ_MODEL_PLL && state_samples >= handover_samples;
       if (state == SEQ_MODEL_FLL || state == SEQ_MODEL_PLL) begin
         nco_freq = carrier_freq[n] + freq_noise[n];
-        nco_rate = lock_rate[n] + (state == SEQ_MODEL_FLL ? seed_rate_error : 0);
+        nco_rate = lock_rate[n] + (handover_done ? 0 : seed_rate_error);
         phase = phase_offset;
         freeze_nco(n);
       end else begin
@@ -426,8 +430,8 @@ module tb_holdover_ind;
       set_in.ch[0].im <= im;
       nco_status.freq <= nco_freq;
       nco_status.rate <= rate_t'(nco_rate);
-      // the sequencer reports lock only after pll_locked has held for the dwell
-      lock_run = (state == SEQ_MODEL_PLL && pll_ok[n]) ? lock_run + 1 : 0;
+      // lock dwell counted from the later of pll_locked and the handover end
+      lock_run = (state == SEQ_MODEL_PLL && pll_ok[n] && handover_done) ? lock_run + 1 : 0;
       locked <= lock_run > lock_dwell;
       hold <= (state == SEQ_MODEL_HOLD);
       case (state)

@@ -163,6 +163,8 @@ class Holdover:
         self.seeded = False
         self.freq_sum = 0
         self.lock_flag = True
+        self.owner_flag = True
+        self.owned_interval = False
         self.in_interval = 0
         self.below = 0
         self.above = 0
@@ -186,13 +188,16 @@ class Holdover:
         self.seeded = True
         self.lock_flag = False
 
-    def tick(self, label, freq, rate, locked, loop_rate=None):
-        """One tick. loop_rate is the value of the last loop_rate_valid pulse up to this tick."""
+    def tick(self, label, freq, rate, locked, loop_rate=None, owned=True):
+        """One tick. loop_rate is the value of the last loop_rate_valid pulse up to this tick,
+        owned is true while a loop or the holdover unit owns the NCO."""
         if self.in_interval == 0:
             self.freq_sum = 0
             self.lock_flag = True
+            self.owner_flag = True
         self.freq_sum += freq
         self.lock_flag = self.lock_flag and locked
+        self.owner_flag = self.owner_flag and owned
         if loop_rate is not None:
             self.loop_rate = loop_rate
         self.in_interval += 1
@@ -201,13 +206,14 @@ class Holdover:
         self.below = 0
         self.above = 0
 
-    def count(self, result, hold, owned=True, seed_same_clock=False):
-        """Counts of one C/N0 result. Only results while a loop or the holdover unit owns the
-        NCO count, and a seed in the same clock clears them instead."""
+    def count(self, result, hold, owned_now=True, owned_interval=True, seed_same_clock=False):
+        """Counts of one C/N0 result. A result counts only when a loop or the holdover unit
+        owned the NCO on every tick of its interval and in its valid clock, and a seed in the
+        same clock clears the counts instead."""
         cfg = self.cfg
         if seed_same_clock:
             self.clear_counts()
-        elif owned:
+        elif owned_now and owned_interval:
             bad = result["no_signal"] or result["cn0"] < signed(cfg["loss_thresh"], 16)
             good = (not result["no_signal"]) and result["cn0"] >= signed(cfg["recovery_thresh"], 16)
             self.below = min(self.below + 1, 255) if bad else 0
@@ -223,6 +229,7 @@ class Holdover:
         r1 = self.loop_rate if cfg["third_order"] else self.r_out
         t_mid = (tau_last - ((samples - decim) >> 1)) & TIME_MASK
         self.in_interval = 0
+        self.owned_interval = self.owner_flag
         sat = False
 
         qualifies = (self.lock_flag and self.seeded and not result["no_signal"]
@@ -257,7 +264,7 @@ class Holdover:
         elif not self.fresh:
             self.r_out, hit = convert_rate(self.v, samples)
             sat |= hit
-        record = {"qualified": qualifies, "freq": self.f, "rate": self.r_out, "v": self.v,
+        record = {"qualified": qualifies, "owned": self.owned_interval, "freq": self.f, "rate": self.r_out, "v": self.v,
                   "t_ref": self.t_ref, "fresh": self.fresh, "seeded": self.seeded, "sat": sat,
                   "cn0": result["cn0"], "z": z, "r1": r1, "first": first,
                   "at_limit": at_limit}
