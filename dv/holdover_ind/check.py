@@ -589,6 +589,18 @@ def main():
             report.expect(not expected_updates[k]["owned"], f"interval {k} owned in the model")
             report.expect(not updates[k]["low"] and not updates[k]["loss"],
                           f"update {k}: the interval counted toward loss")
+        k = truth["stopped"] // size - 1
+        result = next((r for r in results if r["cycle"] > ticks[ends[k]]["cycle"]), None)
+        if k >= len(updates) or result is None:
+            report.fail("no result for the interval before the stop")
+        else:
+            weak = expected_results[k]["no_signal"] or expected_results[k]["cn0"] < loss_thresh
+            print(f"interval {k}: owned {expected_updates[k]['owned']}, result under owner "
+                  f"{result['owner']}, low {updates[k]['low']}")
+            report.expect(weak and expected_updates[k]["owned"]
+                          and result["owner"] not in COUNTING_OWNERS,
+                          f"interval {k} is not a weak loop interval with its result after the stop")
+            report.expect(not updates[k]["low"], f"update {k}: a result after the stop counted")
     elif args.test in ("rate_third", "rate_second"):
         check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:

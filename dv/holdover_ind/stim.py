@@ -319,12 +319,19 @@ def owner_interval(seed, rng):
     scenario.fade_db[:3 * interval] = -40.0
     scenario.events[search_seed] = 1
 
+    # a faded interval spent wholly in the loops, with the host taking the NCO
+    # before its result, must not count either
+    stopped = 9 * interval
+    scenario.fade_db[8 * interval:stopped] = -40.0
+    scenario.events[stopped] = 4
+    scenario.events[stopped + 300] = 1
+
     stop = 11 * interval + 500
     host_seed = 13 * interval + 800
     scenario.fade_db[stop:14 * interval] = -40.0
     scenario.events[stop] = 4
     scenario.events[host_seed] = 1
-    return settings, scenario, {"mixed": [search_seed, host_seed]}
+    return settings, scenario, {"mixed": [search_seed, host_seed], "stopped": stopped}
 
 
 TESTS = {
