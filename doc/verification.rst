@@ -80,8 +80,9 @@ Benches
        reaches either tracking limit, loss and recovery counts held through a
        search and cleared by a seed (also one in the clock of a C/N0 result),
        faded intervals that start while the search or the host owns the NCO
-       and end while a loop owns it (they must not count), a stop in
-       HOLDOVER before its load is written, and the first qualifying interval
+       and end while a loop owns it, and one spent in the loops whose result
+       comes after a stop (none of them may count), a stop in HOLDOVER before
+       its load is written, and the first qualifying interval
        after the lock dwell, counted from the end of the handover, with the
        rate of the third-order loop or the seed, against the held-rate bound.
        The reduced sequencer raises ``locked_i`` as :doc:`control` describes,
