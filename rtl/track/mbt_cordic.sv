@@ -61,15 +61,23 @@ module mbt_cordic
 
   // Iterations
   // The adds are prefix adds, because a 24-bit ripple add behind the fan-out
-  // of the sign does not fit one clock.
+  // of the sign does not fit one clock. Both results of the x and y adds are
+  // formed and the sign of y picks one at the end, so the sign's fan-out is
+  // off the carry path.
   for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_stage
     logic signed [23:0] x_shifted;
     logic signed [23:0] y_shifted;
     logic        [23:0] x_next;
     logic        [23:0] y_next;
+    logic        [23:0] y_up;
+    logic        [23:0] y_down;
     logic        [23:0] z_next;
-    logic               unused_carry_x;
-    logic               unused_carry_y;
+    logic        [23:0] x_up;
+    logic        [23:0] x_down;
+    logic               unused_carry_x_up;
+    logic               unused_carry_x_down;
+    logic               unused_carry_up;
+    logic               unused_carry_down;
     logic               unused_carry_z;
 
     assign x_shifted = x_q[i] >>> i;
@@ -77,23 +85,47 @@ module mbt_cordic
 
     mbt_prefix_add #(
         .WIDTH(24)
-    ) u_x_add (
+    ) u_x_up_add (
         .a_i    (x_q[i]),
-        .b_i    (y_shifted ^ {24{negative_q[i][0]}}),
-        .carry_i(negative_q[i][0]),
-        .sum_o  (x_next),
-        .carry_o(unused_carry_x)
+        .b_i    (y_shifted),
+        .carry_i(1'b0),
+        .sum_o  (x_up),
+        .carry_o(unused_carry_x_up)
     );
 
     mbt_prefix_add #(
         .WIDTH(24)
-    ) u_y_add (
-        .a_i    (y_q[i]),
-        .b_i    (x_shifted ^ {24{!negative_q[i][1]}}),
-        .carry_i(!negative_q[i][1]),
-        .sum_o  (y_next),
-        .carry_o(unused_carry_y)
+    ) u_x_down_add (
+        .a_i    (x_q[i]),
+        .b_i    (~y_shifted),
+        .carry_i(1'b1),
+        .sum_o  (x_down),
+        .carry_o(unused_carry_x_down)
     );
+
+    assign x_next = negative_q[i][0] ? x_down : x_up;
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_y_up_add (
+        .a_i    (y_q[i]),
+        .b_i    (x_shifted),
+        .carry_i(1'b0),
+        .sum_o  (y_up),
+        .carry_o(unused_carry_up)
+    );
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_y_down_add (
+        .a_i    (y_q[i]),
+        .b_i    (~x_shifted),
+        .carry_i(1'b1),
+        .sum_o  (y_down),
+        .carry_o(unused_carry_down)
+    );
+
+    assign y_next = negative_q[i][1] ? y_up : y_down;
 
     mbt_prefix_add #(
         .WIDTH(24)
