@@ -230,17 +230,28 @@ three were rewritten. The fault on a line is one operator of a fixed list that
 applies to it. A row leaves the table only when its line no longer exists.
 ``make mutants`` applies each fault of an enabled unit (``enabled.txt``) to a
 copy and runs the named test, which must fail on it. Build errors and
-wall-clock limits never count as a catch. Waived survivors and their reasons
-are in ``dv/mutants/waivers.tsv``.
+wall-clock limits never count as a catch. A survivor may instead be proved
+equivalent with eqy (``dv/mutants/equiv/``). Those proofs run in the same
+``make mutants`` and count only when they pass in that run, each beside
+control faults that are not equivalent and that it must reject. M40 and M45
+are proved this way. No fault is waived (``dv/mutants/waivers.tsv``).
+
+The control unit's faults are not enabled yet. M25 and M26 are killed by
+``seq_verify_timeout``, and M28 by ``reg_slverr``. M29 cannot be shown
+killed while ``reset_first_commit`` fails on the design itself, and M30
+(the reset value of the acquisition cancel) survives every test.
 
 Coverage
 --------
 
-``make coverage`` runs benches under Verilator with line and branch coverage
-and reports each unit against 90%. Over the unit benches every unit it reached
-had 96% or more of its lines and branches. The control unit is reached only by
-the top bench, which has not been run under coverage. Exclusions, each with
-its reason, would go in ``dv/coverage_exclusions.tsv``; there are none.
+``make test`` builds every bench with Verilator's line, branch and user
+coverage, and ``make coverage`` reads that run (or runs the tests itself when
+there is none for the same clean commit). It reports each unit and the whole
+design against 90% of lines and branches, and each cover point below as hit
+or missed. A unit or cover point that misses fails the target unless it is
+listed, with its reason, in ``dv/coverage_known.tsv``, and every such entry is
+also a known issue in the README. Exclusions of lines, each with its reason,
+would go in ``dv/coverage_exclusions.tsv``. There are none.
 
 Cover points
 ------------
