@@ -306,4 +306,9 @@ Proofs
 duplicates nothing, the stream holds its beats while stalled, and the
 sequencer leaves HOLDOVER for SEARCH, REACQUIRE or a held lock within the
 bound that :doc:`control` derives. Each property is also a concurrent
-assertion in the proof harness.
+assertion in the proof harness, and after the proofs ``make formal`` runs
+every harness in the simulator from a random-stimulus testbench
+(``formal/sim/``) that keeps to the harness's assumptions, so those
+concurrent forms are checked too. The joined FIFO-and-stream proof is bounded
+(depth 18); the others are unbounded at the sizes that ``formal/README.rst``
+gives.
