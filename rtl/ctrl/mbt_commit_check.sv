@@ -75,17 +75,20 @@ module mbt_commit_check
       window_bins
   );
 
+  // The reset set passes every check, so the first stage resets to passing
+  // values. Without them a COMMIT as the first access after reset would read
+  // results of zeroed operands before the stage has loaded the shadow set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ratio_ok_q      <= 1'b1;
       decim_ok_q      <= 1'b1;
       hb_ok_q         <= 1'b1;
-      ratio_decim_q   <= '0;
-      hb_count_q      <= '0;
-      band_margin_q   <= '0;
+      ratio_decim_q   <= RATIO_DECIM_W'(RESET_RATIO_DECIM);
+      hb_count_q      <= HB_COUNT_W'(RESET_HB_COUNT);
+      band_margin_q   <= BAND_W'(1);
       step_bins_q     <= '0;
       band_edges_ok_q <= 1'b1;
-      upper_lt_q      <= 1'b0;
+      upper_lt_q      <= 1'b1;
       upper_eq_q      <= 1'b0;
       lower_lt_q      <= 1'b0;
     end else begin
