@@ -348,9 +348,11 @@ def check_backpressure(marks, epochs):
         failures.append(f"record types {kinds} with only status records enabled")
     if len(records) + dropped != requests:
         failures.append(f"{len(records)} records and {dropped} drops for {requests} requests")
-    if level + 2 != 5 * (len(records) - 1):
+    # The transmitter holds three beats: two in its prefetch buffer and one in
+    # the stream register (records specification, FIFO and throughput)
+    if level + 3 != 5 * (len(records) - 1):
         failures.append(f"FIFO_LEVEL {level} with {len(records) - 1} records admitted, "
-                        "expected five beats each less the two in the transmitter")
+                        "expected five beats each less the three in the transmitter")
     if not dropped:
         failures.append("nothing was dropped")
     for r in records:
@@ -579,6 +581,9 @@ def check_records(opts, out, epochs):
         failures += check_acquisition(expected, epoch)
     if "meas_spacing_ticks" in expected:
         restarts = [c for c, _ in marks.get("restart", [])]
+        # Entry to IDLE restarts the measurement interval too (control specification)
+        restarts += [r["cycle"] for r in epoch if not r["cut"] and r["type"] == EVENT
+                     and r["source"] == 1 and r["dst"] == 0]
         meas = meas_records(epochs[0] if test == "stream_records" else epoch)
         print(f"{len(meas)} measurement records")
         if not meas:
@@ -593,9 +598,11 @@ def check_records(opts, out, epochs):
         if not after or not before:
             failures.append("no measurement record on both sides of the restart commit")
         else:
-            gap = after[0]["cycle"] - before[-1]["cycle"]
-            print(f"measurement records {gap} clocks apart across the restart")
-            if gap <= expected["meas_spacing_ticks"] + 100_000:
+            # The interval in progress is dropped, so the first record after the
+            # restart closes a whole interval that began at the restart
+            gap = after[0]["cycle"] - commit
+            print(f"first measurement record {gap} clocks after the restart")
+            if gap < expected["meas_spacing_ticks"]:
                 failures.append(f"interval across the restart not dropped ({gap} clocks)")
     if test == "seq_holdover":
         freq, rate = (int(w) for w in marks["nco"][-1][1][1:3]) if "nco" in marks else (None, None)
