@@ -183,7 +183,12 @@ Tests kept as known failures
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate.
 - `hump_edge` (`make test-acq`): the edge of a 58 dB-Hz noise hump 10 kHz wide passes verification 113 bins from the beacon, with the model agreeing; the window-to-noise test cannot tell a wide hump's edge from a line.
 - `seq_holdover` (`make test-top`): the held rate misses its 500 Hz/s limit, because the test's second-order loop with a lock dwell of 4 updates lets the loop transient reach the tracker; the specification now requires a dwell that covers the transient.
-- `seq_reacquire`, `seq_reacq_search` (`make test-top`): listed when the fade's loss level survived the seed; the counting rules have changed since, and the CI run says whether they pass now.
+- `seq_reacquire`, `seq_reacq_search` (`make test-top`): after a reacquired line verifies, FLL goes to HOLDOVER and back before PLL, where the model goes straight to PLL; not yet traced to the design or the model.
+- `seq_third_order` (`make test-top`): after the rate step during handover the NCO rate is 6,471 Hz/s off the carrier's against a tolerance of 300 Hz/s, at the top level only (the tracking bench's `rate_step_handover` passes); not yet traced.
+- `seq_ramp_limit` (`make test-top`): the 200 kHz/s carrier crosses the search edge before lock, and CLAMP_HIT rises with the NCO 2^37 units inside FMAX, which the front end's clamp rule allows and the test does not.
+- `agc_headroom` (`make test-top`): the AGC gain moves from -630 to -259 (Q8.8) where the test expects a rise of at least 1,024, so the headroom case with a 30 dB stronger crosspolar channel is not yet shown; not yet traced.
+- `seq_commit_update`, `seq_commit_restart_update`, `seq_commit_dump` (`make test-top`): the COMMIT race tests fail. The first expects the NCO write within 20 clocks of the update where the control specification puts it 54 clocks later, the second sees the loop write of the restart COMMIT clock dropped, and the third a result 600,008 clocks after the last set; the last two are not yet traced.
+
 Verification gaps
 
 - The control unit's planted faults are not in CI, because each one rebuilds the top bench and M25 and M26 need the 30-million-clock `seq_verify_timeout`, which would take CI past its time. Run by hand on copies, M25 and M26 are killed by `seq_verify_timeout`, M28 by `reg_slverr` and M29 by `reset_first_commit`; M30 survives and is waived as equivalent by reading the code (`dv/mutants/waivers.tsv`).
@@ -201,6 +206,7 @@ Verification gaps
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
+- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 22 of the 69 cover points of the verification plan are not reached at the top level: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the saturation, clamp, gain-limit and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. Each is listed with its reason in `dv/coverage_known.tsv`; the mixer flag can never be set.
 Design
 
 - Clearing ENABLE drops the measurement interval in progress, but records of later complete intervals still come in IDLE, because records do not depend on ENABLE.
