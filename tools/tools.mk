@@ -100,9 +100,9 @@ EQ_LIBS = $(filter-out %FAKE.lib,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_S
     $(foreach macro,$(EQ_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 comma := ,
 
-eqcheck: $(addprefix eqcheck-,$(LAYOUT_NAMES))
+equiv: $(addprefix equiv-,$(LAYOUT_NAMES))
 
-$(addprefix eqcheck-,$(LAYOUT_NAMES)): eqcheck-%:
+$(addprefix equiv-,$(LAYOUT_NAMES)): equiv-%:
 	rm -rf $(EQ_BUILD)/$*
 	mkdir -p $(EQ_BUILD)/$*/in
 	cp $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(EQ_BUILD)/$*/in/net.v
