@@ -12,7 +12,7 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
     sequencer:mbt_sequencer:ctrl nco_steer:mbt_nco_steer:ctrl
 
 # Layout, equivalence and gate-level runs, outside CI
-.PHONY: pnr eqcheck gl gl-netlist gl-reset gl-top
+.PHONY: pnr equiv gl gl-netlist gl-reset gl-top
 
 include tools/tools.mk
 

@@ -111,7 +111,7 @@ are in `doc/interface.rst`.
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
 | 600 MHz at the slow corner, whole design | worst setup slack -103.2 ps, total -2.11 ns, 263,035 cells, 49,250 um2, no latch (miss, see known issues) | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 7.3 ps setup (u_meas, WC) and 2.2 ps hold (u_decim, BC) | `make pnr` |
-| Routed netlist equal to its RTL | every unit proved | `make eqcheck` |
+| Routed netlist equal to its RTL | every unit proved | `make equiv` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 257,000 cells,
@@ -157,7 +157,7 @@ harness's concurrent assertions in the simulator. `make mutants` runs the
 planted-fault table (`dv/mutants/mutants.tsv`, which holds deliberate test
 bugs applied to copies) with the equivalence proofs of the survivors.
 
-`make test-long`, `make synth`, `make pnr`, `make eqcheck` and `make gl` run
+`make test-long`, `make synth`, `make pnr`, `make equiv` and `make gl` run
 outside CI. The Python model needs NumPy and SciPy at the versions pinned in
 `dv/requirements.txt`. The team's tool commands and versions, and which tool
 runs each step, are in `tools/README.rst`.
