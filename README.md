@@ -109,6 +109,9 @@ are in `doc/interface.rst`.
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
+| 90% of lines and branches in every unit | every unit 95.5% or more; whole design 99.2% of lines and 98.0% of branches; 47 of 69 cover points hit (see known issues) | `make coverage` |
+| Planted faults killed or proved equivalent | 26 faults of seven units in CI: 23 killed, M40 and M45 proved equivalent, M32 killed by `ramp_fade` after the CI run named a test that missed it | `make mutants` |
+| Proofs | four proofs pass (the joined FIFO-and-stream proof to depth 18), and every harness's concurrent assertions pass in the simulator | `make formal` |
 | 600 MHz at the slow corner, whole design | worst setup slack -103.2 ps, total -2.11 ns, 263,035 cells, 49,250 um2, no latch (miss, see known issues) | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 7.3 ps setup (u_meas, WC) and 2.2 ps hold (u_decim, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
@@ -213,4 +216,5 @@ Design
 - The mixer saturation flag can never be raised, because the sine never reaches full scale; the flag and its assertion are kept.
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
 - `mbt_holdover_tracker.sv` has 640 non-blank lines, a little over the split point, about 90 of them ports and declarations.
+- CI (`.ci/run`) took 53 minutes in a fresh clone, over the half-hour aim: the long top-level tests take 6 to 26 minutes each with line and branch counters on, and the planted faults rebuild their benches.
 - The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are now 60% of the chain's area.
