@@ -210,6 +210,7 @@ Verification gaps
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
 - Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 22 of the 69 cover points of the verification plan are not reached at the top level: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the saturation, clamp, gain-limit and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. Each is listed with its reason in `dv/coverage_known.tsv`; the mixer flag can never be set.
+
 Design
 
 - Clearing ENABLE drops the measurement interval in progress, but records of later complete intervals still come in IDLE, because records do not depend on ENABLE.
