@@ -143,6 +143,21 @@ module tb_top;
     return {out_dir, "/", name};
   endfunction
 
+  bit ready = 1'b0;
+  bit claimed = 1'b0;
+
+  // One process per test, so that each becomes its own function in the
+  // simulator's C++ and the build does not compile every test in one function
+  `define MBT_TEST(NAME, BODY) \
+    initial begin \
+      wait (ready); \
+      if (test_name == NAME) begin \
+        claimed = 1'b1; \
+        BODY; \
+        finish_test(); \
+      end \
+    end
+
   `include "top_lib.svh"
   `include "top_tests_regs.svh"
   `include "top_tests_reset.svh"
@@ -150,8 +165,6 @@ module tb_top;
   `include "top_tests_records.svh"
   `include "top_tests_seq.svh"
   `include "top_cover.svh"
-
-  bit ready = 1'b0;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -167,328 +180,56 @@ module tb_top;
     u_apb.expected_waits = 1;
     load_registers(path("regs.txt"));
 
-    if (!(test_name inside {
-        "reg_reset", "reg_readback", "reg_strobe", "reg_slverr", "reg_commit", "reg_w1c",
-        "reg_flag_clear_race", "pps_flag", "reset_alone", "reset_mid_traffic",
-        "reset_first_access", "stream_records", "main_lock_centre", "main_lock_sweep",
-        "main_enable_abort", "rec_backpressure", "rec_pps_time", "rec_reset_flight",
-        "rec_lock_meas", "rec_crosspolar", "seq_enable_states", "seq_commit_pll", "seq_holdover",
-        "seq_verify_timeout", "reset_first_commit", "reset_first_enable", "seq_reacquire",
-        "seq_reacq_search", "seq_enable_holdover", "seq_enable_reacquire", "seq_drift_beyond",
-        "seq_low_search", "seq_third_order", "seq_ramp_limit", "agc_headroom",
-        "seq_commit_update", "seq_commit_restart_update", "seq_commit_dump"
-        })) begin
-      fail($sformatf("unknown test '%s'", test_name));
-      finish_test();
-    end
     ready = 1'b1;
   end
 
-  // One process per test. Each becomes its own function in the simulator's
-  // C++, which keeps the build from compiling every test in one function.
-
+  // A name that no test process claims by the first clock is refused
   initial begin
     wait (ready);
-    if (test_name == "reg_reset") begin
-      test_reg_reset();
+    @(posedge clk);
+    if (!claimed) begin
+      fail($sformatf("unknown test '%s'", test_name));
       finish_test();
     end
   end
 
-  initial begin
-    wait (ready);
-    if (test_name == "reg_readback") begin
-      test_script_after_reset();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reg_strobe") begin
-      test_script_after_reset();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reg_slverr") begin
-      test_script_after_reset();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reg_commit") begin
-      test_script_after_reset();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reg_w1c") begin
-      test_reg_w1c();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reg_flag_clear_race") begin
-      test_reg_flag_clear_race();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "pps_flag") begin
-      test_pps_flag();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reset_alone") begin
-      test_reset_alone();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reset_mid_traffic") begin
-      test_reset_mid_traffic();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reset_first_access") begin
-      test_reset_first_access();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "stream_records") begin
-      test_stream_records();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "main_lock_centre") begin
-      test_main_lock();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "main_lock_sweep") begin
-      test_main_lock();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "main_enable_abort") begin
-      test_main_enable_abort();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "rec_backpressure") begin
-      test_rec_backpressure();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "rec_pps_time") begin
-      test_rec_pps_time();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "rec_reset_flight") begin
-      test_rec_reset_flight();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "rec_lock_meas") begin
-      test_rec_lock_meas();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "rec_crosspolar") begin
-      test_rec_lock_meas();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_enable_states") begin
-      test_seq_enable_states();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_commit_pll") begin
-      test_seq_commit_pll();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_holdover") begin
-      test_seq_holdover();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_verify_timeout") begin
-      test_seq_verify_timeout();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reset_first_commit") begin
-      test_reset_first_commit();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "reset_first_enable") begin
-      test_reset_first_enable();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_reacquire") begin
-      test_seq_reacquire();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_reacq_search") begin
-      test_seq_reacq_search();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_enable_holdover") begin
-      test_seq_enable_holdover();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_enable_reacquire") begin
-      test_seq_enable_reacquire();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_drift_beyond") begin
-      test_seq_drift_beyond();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_low_search") begin
-      test_seq_low_search();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_third_order") begin
-      test_seq_third_order();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_ramp_limit") begin
-      test_seq_ramp_limit();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "agc_headroom") begin
-      test_agc_headroom();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_commit_update") begin
-      test_seq_commit_update();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_commit_restart_update") begin
-      test_seq_commit_restart_update();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (ready);
-    if (test_name == "seq_commit_dump") begin
-      test_seq_commit_dump();
-      finish_test();
-    end
-  end
+  `MBT_TEST("reg_reset", test_reg_reset())
+  `MBT_TEST("reg_readback", test_script_after_reset())
+  `MBT_TEST("reg_strobe", test_script_after_reset())
+  `MBT_TEST("reg_slverr", test_script_after_reset())
+  `MBT_TEST("reg_commit", test_script_after_reset())
+  `MBT_TEST("reg_w1c", test_reg_w1c())
+  `MBT_TEST("reg_flag_clear_race", test_reg_flag_clear_race())
+  `MBT_TEST("pps_flag", test_pps_flag())
+  `MBT_TEST("reset_alone", test_reset_alone())
+  `MBT_TEST("reset_mid_traffic", test_reset_mid_traffic())
+  `MBT_TEST("reset_first_access", test_reset_first_access())
+  `MBT_TEST("stream_records", test_stream_records())
+  `MBT_TEST("main_lock_centre", test_main_lock())
+  `MBT_TEST("main_lock_sweep", test_main_lock())
+  `MBT_TEST("main_enable_abort", test_main_enable_abort())
+  `MBT_TEST("rec_backpressure", test_rec_backpressure())
+  `MBT_TEST("rec_pps_time", test_rec_pps_time())
+  `MBT_TEST("rec_reset_flight", test_rec_reset_flight())
+  `MBT_TEST("rec_lock_meas", test_rec_lock_meas())
+  `MBT_TEST("rec_crosspolar", test_rec_lock_meas())
+  `MBT_TEST("seq_enable_states", test_seq_enable_states())
+  `MBT_TEST("seq_commit_pll", test_seq_commit_pll())
+  `MBT_TEST("seq_holdover", test_seq_holdover())
+  `MBT_TEST("seq_verify_timeout", test_seq_verify_timeout())
+  `MBT_TEST("reset_first_commit", test_reset_first_commit())
+  `MBT_TEST("reset_first_enable", test_reset_first_enable())
+  `MBT_TEST("seq_reacquire", test_seq_reacquire())
+  `MBT_TEST("seq_reacq_search", test_seq_reacq_search())
+  `MBT_TEST("seq_enable_holdover", test_seq_enable_holdover())
+  `MBT_TEST("seq_enable_reacquire", test_seq_enable_reacquire())
+  `MBT_TEST("seq_drift_beyond", test_seq_drift_beyond())
+  `MBT_TEST("seq_low_search", test_seq_low_search())
+  `MBT_TEST("seq_third_order", test_seq_third_order())
+  `MBT_TEST("seq_ramp_limit", test_seq_ramp_limit())
+  `MBT_TEST("agc_headroom", test_agc_headroom())
+  `MBT_TEST("seq_commit_update", test_seq_commit_update())
+  `MBT_TEST("seq_commit_restart_update", test_seq_commit_restart_update())
+  `MBT_TEST("seq_commit_dump", test_seq_commit_dump())
 
 endmodule
