@@ -453,6 +453,8 @@ def main():
         top.write_main_stimulus(name, opts.seed, out)
     elif name in top.RECORD_SCENARIOS:
         top.write_record_stimulus(name, opts.seed, out)
+    elif name == "seq_verify_bound":
+        top.write_verify_bound_stimulus(name, opts.seed, out)
     elif name in top.SEQ_SCENARIOS:
         top.write_seq_stimulus(name, opts.seed, out)
         if name in ("reset_first_commit", "seq_commit_dump"):

@@ -833,3 +833,43 @@ def write_seq_stimulus(name, seed, out):
     else:
         adc_file(out / "adc.txt", scenario, seed)
     write_expectations(out, seq_expectations(name, scenario))
+
+
+# VERIFY timeout boundary
+#
+# The carrier sits in the first spectrum of step 0, so every search ends in a
+# candidate after one spectrum. Verification averages four spectra, so a
+# VERIFY_TIMEOUT of 0 or 1 always ends the visit first, in a new search.
+VERIFY_BOUND_SCENARIO = {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0}
+VERIFY_BOUND_TIMEOUTS = (0, 1)
+VERIFY_UNIT_SAMPLES = 1024
+
+
+def write_verify_bound_stimulus(name, seed, out):
+    scenario = VERIFY_BOUND_SCENARIO
+    out = Path(out)
+    sample_clocks = int(FS / LOOP_RATE)
+    values = main_settings(scenario)
+    values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=1, N_SPECTRA_M1=0,
+                                   N_VERIFY_M1=VERIFY_SPECTRA - 1)
+    values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=VERIFY_BOUND_TIMEOUTS[0])
+    write_setup(out / "setup.txt", values)
+    adc_file(out / "adc.txt", scenario, seed)
+
+    expected = expectations(scenario)
+    expected["search_clocks"] = 2 * (VERIFY_UNIT_SAMPLES + SETTLE) * sample_clocks
+    expected["visits"] = len(VERIFY_BOUND_TIMEOUTS)
+    for index, timeout in enumerate(VERIFY_BOUND_TIMEOUTS):
+        expected[f"seq_timeout_{index}"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=timeout)
+        expected[f"verify_timeout_{index}"] = timeout
+        expected[f"verify_samples_{index}"] = timeout * VERIFY_UNIT_SAMPLES
+        # room for one more timeout unit, well short of the verification
+        expected[f"verify_leave_clocks_{index}"] = (
+            (timeout + 1) * VERIFY_UNIT_SAMPLES * sample_clocks)
+    # a timeout of 0 leaves VERIFY in its first clock
+    expected["verify_clocks_0"] = 1
+    expected["transitions"] = ([(_S["IDLE"], _S["SEARCH"])]
+                               + [(_S["SEARCH"], _S["VERIFY"]), (_S["VERIFY"], _S["SEARCH"])]
+                               * len(VERIFY_BOUND_TIMEOUTS)
+                               + [(_S["SEARCH"], _S["IDLE"])])
+    write_expectations(out, expected)
