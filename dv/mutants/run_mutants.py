@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Apply each planted fault of mutants.tsv to a copy of the tree and run its test."""
 
+import argparse
 import concurrent.futures
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -36,6 +38,12 @@ def apply(copy, row):
 
 
 def run(row):
+    start = time.time()
+    row, state = run_copy(row)
+    return row, state, time.time() - start
+
+
+def run_copy(row):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     for part in ("rtl", "dv"):
@@ -57,11 +65,24 @@ def run(row):
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", help="rows to run, for example M25,M26, enabled or not")
+    opts = parser.parse_args()
+
     lines = [l for l in (HERE / "mutants.tsv").read_text().splitlines() if l and not l.startswith("#")]
     header = lines[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in lines[1:]]
     units = enabled_units()
     chosen = [r for r in rows if r["unit"] in units]
+    proof_ids = []
+    if opts.only:
+        wanted = set(opts.only.split(","))
+        unknown = wanted - {r["id"] for r in rows}
+        if unknown:
+            print(f"no row {', '.join(sorted(unknown))} in mutants.tsv")
+            return 1
+        chosen = [r for r in rows if r["id"] in wanted]
+        proof_ids = sorted(wanted & {p.stem for p in (HERE / "equiv").glob("*.eqy")})
     waived = {}
     waiver_file = HERE / "waivers.tsv"
     if waiver_file.exists():
@@ -71,22 +92,30 @@ def main():
                 waived[mutant] = reason
     # The equivalence proofs run beside the simulations; a survivor counts as
     # equivalent only if its proof passed in this run
-    proofs = subprocess.Popen([sys.executable, str(HERE / "equiv" / "prove.py")], cwd=ROOT,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
+    # A selection runs only its own proofs, each with its controls
+    proofs = None
+    if proof_ids or not opts.only:
+        proofs = subprocess.Popen([sys.executable, str(HERE / "equiv" / "prove.py")] + proof_ids,
+                                  cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  text=True)
+    if opts.only:
+        print(f"{len(chosen)} of {len(rows)} planted faults selected")
+    else:
+        print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
     bad = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
         results = list(pool.map(run, chosen))
-    proof_log, _ = proofs.communicate()
-    print(proof_log, end="")
     proved = set()
-    if proofs.returncode == 0:
-        proved = {line.split()[1] for line in proof_log.splitlines()
-                  if line.startswith("PASS M")}
-    else:
-        print("the equivalence proofs failed, so no survivor counts as equivalent")
-    for row, state in results:
+    if proofs:
+        proof_log, _ = proofs.communicate()
+        print(proof_log, end="")
+        if proofs.returncode == 0:
+            proved = {line.split()[1] for line in proof_log.splitlines()
+                      if line.startswith("PASS M")}
+        else:
+            print("the equivalence proofs failed, so no survivor counts as equivalent")
+    for row, state, seconds in results:
         note = ""
         if state != "KILLED":
             if row["id"] in waived:
@@ -95,7 +124,7 @@ def main():
                 note = f" (equivalent: dv/mutants/equiv/{row['id']}.eqy, proved in this run)"
             else:
                 bad += 1
-        print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}")
+        print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}  {row['test']} [{seconds:.0f} s]")
     killed = len(chosen) - bad
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0

@@ -57,7 +57,9 @@ def main():
     mutants = {row["id"]: row for row in table(HERE.parent / "mutants.tsv")}
     proofs = sorted(p.stem for p in HERE.glob("*.eqy"))
     controls = table(HERE / "controls.tsv")
-    chosen = set(args.ids) or set(proofs) | {c["id"] for c in controls}
+    chosen = set(args.ids) or set(proofs)
+    # A proof always runs with its controls
+    chosen |= {c["id"] for c in controls if c["proof"] in chosen}
 
     bad = 0
     for proof in proofs:
