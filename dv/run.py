@@ -13,7 +13,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+FAIL_PATTERN = re.compile(r"^(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
 WATCHDOG = re.compile(r"^\+watchdog=(\d+)$")
 
 

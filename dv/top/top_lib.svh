@@ -307,6 +307,8 @@ task automatic finish_test();
   if (total == 0 && checks > 0) begin
     $display("TEST PASSED");
     $finish;
+    // The simulator finishes at the end of the time step, not here
+    return;
   end
   if (checks == 0) $display("ERROR: the test checked nothing");
   $fatal(1, "FATAL: test %s failed with %0d errors", test_name, total);
