@@ -175,11 +175,17 @@ counts the clocks, loop samples and tracking updates of every visit.
        wide search (span 0) and on to ``FMAX``, 400 Hz beyond it. The NCO
        follows within 20 Hz past the edge, ``CLAMP_HIT`` stays clear until
        the limit, and the NCO then sits at ``FMAX`` and never above it.
-   * - ``seq_commit_update``, ``seq_commit_restart_update``
-     - COMMIT in the access clock of a loop update. The update's write
-       passes, the live set reaches the loop from the next update on, and a
-       restart commit is followed by the search's load of the nominal
-       frequency.
+   * - ``seq_commit_update``
+     - Live COMMITs in PLL after the handover, one on a loop-sample boundary
+       and one in the clock of a loop update. The boundary leaves the new
+       lock threshold pending until the next one. The update's write reaches
+       the NCO with the old gains, in the clock that the latencies of
+       :doc:`control` and :doc:`frontend` give, and the new gains (zero) hold
+       the NCO still from the next update on.
+   * - ``seq_commit_restart_update``
+     - Restart COMMIT in the clock of the loop's NCO write, a few updates into
+       FLL. The write reaches the NCO, SEARCH follows in the second clock
+       after the access clock, and the search loads the nominal frequency.
    * - ``seq_commit_dump``
      - COMMIT in the clock of a measurement result (live ``DUMP_LENGTH`` and
        restart with a new mask), and a restart whose flush falls in the clock

@@ -483,23 +483,31 @@ def check_commit_records(expected, marks, epoch):
     """Mask and set count of the two measurement records after each timed COMMIT."""
     failures = []
     records = meas_records(epoch)
+    labels = {words[0] for _, words in marks.get("commit", [])}
+    for label in expected["commit_outcomes"]:
+        if label not in labels:
+            failures.append(f"{label}: the commit was never made")
     for cycle, words in marks.get("commit", []):
         wanted = expected["commit_outcomes"].get(words[0])
         if wanted is None:
             continue
         later = [i for i, r in enumerate(records) if r["cycle"] > cycle]
-        if not later or later[0] == 0 or later[0] + 1 >= len(records):
+        if len(later) < len(wanted) or (later[0] == 0 and not wanted[0][2]):
             failures.append(f"{words[0]}: no records around the commit")
             continue
         first = later[0]
-        for k, (mask, sets) in enumerate(wanted):
-            record, before = records[first + k], records[first + k - 1]
-            spacing = (record["last_index"] - before["last_index"]) & 0xFFFF
-            print(f"{words[0]} record {k}: active {record['active']:x}, {spacing} sets "
-                  f"(model {mask:x}, {sets})")
-            if record["active"] != mask or spacing != sets:
+        for k, (mask, sets, flushed) in enumerate(wanted):
+            record = records[first + k]
+            # reset and flush restart the set index at 0
+            if flushed:
+                counted = record["last_index"] + 1
+            else:
+                counted = (record["last_index"] - records[first + k - 1]["last_index"]) & 0xFFFF
+            print(f"{words[0]} record {k}: active {record['active']:x}, {counted} sets "
+                  f"(model {mask:x}, {sets}{', from index 0' if flushed else ''})")
+            if record["active"] != mask or counted != sets:
                 failures.append(f"{words[0]}: record {k} after the commit has active "
-                                f"{record['active']:x} and {spacing} sets, model {mask:x} and {sets}")
+                                f"{record['active']:x} and {counted} sets, model {mask:x} and {sets}")
     return failures
 
 

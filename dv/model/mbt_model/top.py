@@ -561,14 +561,21 @@ SEQ_TRANSITIONS = {
     "seq_ramp_limit": _LOCK_PATH,
     "agc_headroom": _LOCK_PATH,
     "seq_commit_update": _LOCK_PATH + [(4, 0)],
-    "seq_commit_restart_update": _LOCK_PATH + [(4, 1), (1, 0)],
+    # restart commit a few updates into FLL, before it can converge
+    "seq_commit_restart_update": _LOCK_PATH[:3] + [(3, 1), (1, 0)],
     "seq_commit_dump": [],
 }
 
-# Clocks from a loop update to its write on the NCO status: steering and the
-# NCO's own latency (frontend page) with room to spare
-WRITE_CLOCKS = 20
+# Loop update (sum_o.valid) to the loop's NCO write (TRACK_LATENCY less
+# SUM_LATENCY), and on through the steering and the NCO to its status
+LOOP_WRITE_CLOCKS = 56 - 2
+STEER_LATENCY = 2
+NCO_STATUS_LATENCY = 5
+WRITE_CLOCKS = LOOP_WRITE_CLOCKS + STEER_LATENCY + NCO_STATUS_LATENCY
 RESULT_LATENCY = 44
+# A restart commit's flush pulse follows the access clock, and the sequencer
+# changes state on the edge after it
+RESTART_STATE_CLOCKS = 2
 PREFIX_ONLY = ("seq_ramp_limit",)
 
 THIRD_PLL_BN = 500.0
@@ -771,19 +778,34 @@ def seq_expectations(name, scenario):
         agc_expectations(scenario, expected)
     if name.startswith("seq_commit"):
         dump = regs.BY_NAME["MEAS_DUMP"].reset
+        lock = regs.unpack("TRK_LOCK", seq_settings(name, scenario)["TRK_LOCK"])
+        boundary_lock = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.8),
+                                  UNLOCK_THRESH=lock["UNLOCK_THRESH"])
         expected.update({
             "write_clocks": WRITE_CLOCKS,
+            "loop_write_clocks": LOOP_WRITE_CLOCKS,
+            "restart_state_clocks": RESTART_STATE_CLOCKS,
             "set_clocks": int(FS / LOOP_RATE),
             "dump_length": dump,
+            "live_dump_length": dump + 1,
             "result_latency": RESULT_LATENCY,
+            "lock_thresh_old": lock["LOCK_THRESH"],
+            "lock_word_boundary": boundary_lock,
+            "lock_thresh_boundary": boundary_lock & 0xFFFF,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+        })
+    if name == "seq_commit_dump":
+        dump = regs.BY_NAME["MEAS_DUMP"].reset
+        expected.update({
             "commit_outcomes": {
-                # first record after the commit: mask, sets since the one
-                # before; then the record after it
-                "live_dump": [[0xF, dump], [0xF, 2 * dump]],
-                "restart_dump": [[0xF, 2 * dump], [0x3, dump]],
-                "restart_last": [[0x3, dump], [0xF, dump]],
-                "restart_early": [[0x5, 2 * dump], [0x5, dump]],
+                # The first record after the commit and the one after it:
+                # mask, sets in the interval, and whether the interval began
+                # with the first set after reset or a flush, which has index
+                # 0. The interval that restart_early cuts gives no record.
+                "live_dump": [[0xF, dump, True], [0xF, dump + 1, False]],
+                "restart_dump": [[0xF, dump + 1, False], [0x3, dump, True]],
+                "restart_last": [[0x3, dump, True], [0xF, dump, True]],
+                "restart_early": [[0x5, dump, True], [0x5, dump, False]],
             },
         })
     if name == "reset_first_enable":
