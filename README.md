@@ -190,7 +190,6 @@ Tests kept as known failures
 - `seq_third_order` (`make test-top`): after the rate step during handover the NCO rate is 6,471 Hz/s off the carrier's against a tolerance of 300 Hz/s, at the top level only (the tracking bench's `rate_step_handover` passes); not yet traced.
 - `seq_ramp_limit` (`make test-top`): the 200 kHz/s carrier crosses the search edge before lock, and CLAMP_HIT rises with the NCO 2^37 units inside FMAX, which the front end's clamp rule allows and the test does not.
 - `agc_headroom` (`make test-top`): the AGC gain moves from -630 to -259 (Q8.8) where the test expects a rise of at least 1,024, so the headroom case with a 30 dB stronger crosspolar channel is not yet shown; not yet traced.
-- `seq_commit_update`, `seq_commit_restart_update`, `seq_commit_dump` (`make test-top`): the COMMIT race tests fail. The first expects the NCO write within 20 clocks of the update where the control specification puts it 54 clocks later, the second sees the loop write of the restart COMMIT clock dropped, and the third a result 600,008 clocks after the last set; the last two are not yet traced.
 
 Verification gaps
 
@@ -204,6 +203,7 @@ Verification gaps
 - `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
 - The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
+- The specification contradicts itself on a restart COMMIT in the clock of a loop update: the interface page lets the loop's write through, but the write reaches the steering 54 clocks later, after SEARCH has taken the NCO, so the steering rule of the control page drops it. `seq_commit_restart_update` therefore commits in the clock of the write itself, and the update-clock case is not tested.
 - `dv/holdover` was written together with the unit, so only `dv/holdover_ind` is an independent check of holdover.
 - The shared halfband engine's rate assertions (request overrun, write overrun, read before write) have never been seen to fire, and its write arbitration between two waiting sources is not covered.
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
