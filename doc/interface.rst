@@ -1593,10 +1593,12 @@ When requests meet
        old one. The set passes the AGC (115 clocks) before the loop sees it,
        and an update is written 56 clocks after its last set, so no update is
        in progress at a boundary (600 clocks apart at 1 MSPS). A restart
-       commit also
-       lets the write through, because the owner is still tracking in the
-       access clock and the clock after it, and the new search overwrites the
-       NCO once it starts.
+       commit lets a loop write through only when the write reaches the
+       steering in the access clock or the clock after it, because tracking
+       still owns the NCO there. The write of an update in the access clock
+       comes 54 clocks later, in SEARCH, and is dropped like every write
+       overtaken by a change to ``TRK_OFF`` (see :doc:`tracking`). The new
+       search writes the NCO once it starts.
    * - COMMIT access clock equal to a record dump (the last set of a
        measurement interval, ``RESULT_LATENCY`` (44) clocks earlier, has
        been summed)
