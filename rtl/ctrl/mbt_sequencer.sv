@@ -134,11 +134,13 @@ module mbt_sequencer
             fresh_search = 1'b1;
           end
         end
+        // The holdover counts clear on the edge after seed, so a loss seen in
+        // the seed clock is left from the last carrier and is ignored.
         SEQ_FLL: begin
           if (exhausted) begin
             state_d      = SEQ_REACQUIRE;
             narrow_start = 1'b1;
-          end else if (hold_loss_i) begin
+          end else if (hold_loss_i && !seed_q) begin
             state_d    = SEQ_HOLDOVER;
             hold_entry = 1'b1;
           end else if (updated_q && fll_converged_i) begin
@@ -343,6 +345,7 @@ module mbt_sequencer
       (state_q == SEQ_HOLDOVER && !hold_loaded_i && enable_i && !restart_i) |=> state_q == SEQ_HOLDOVER,
       clk_i, rst_ni)
   `MBT_ASSERT(agc_runs_only_tracking_a, !agc_freeze_o |-> owner_o == OWNER_TRACK, clk_i, rst_ni)
+  `MBT_ASSERT(new_line_not_held_a, seed_o |=> state_q != SEQ_HOLDOVER, clk_i, rst_ni)
   `MBT_ASSERT(locked_after_handover_a, locked_o |-> handover_done_i && pll_locked_i, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
