@@ -133,7 +133,7 @@ same clock.
      - REACQUIRE
      - narrow start
    * - FLL
-     - ``loss``
+     - ``loss``, except in the ``seed`` clock
      - HOLDOVER
      - count + 1
    * - FLL
@@ -207,9 +207,11 @@ The holdover unit counts loss and recovery only while a loop or the holdover
 unit owns the NCO (FLL, PLL and HOLDOVER), and it clears both counts on the
 ``seed`` pulse of an entry to FLL from VERIFY. A newly verified line therefore
 starts with ``low``, ``loss`` and ``recovered`` low, whatever the C/N0 was
-during the search. A loss that is reported in the first clock of FLL after a
-return from PLL or a recovery from HOLDOVER still sends the sequencer to
-HOLDOVER in the next clock.
+during the search. The clear takes effect on the edge after ``seed``, so in
+the ``seed`` clock itself ``loss`` can still show the last carrier, and the
+FLL row for ``loss`` does not apply in that clock. A loss that is reported in
+the first clock of FLL after a return from PLL or a recovery from HOLDOVER
+still sends the sequencer to HOLDOVER in the next clock.
 
 The handover from FLL to PLL happens inside the tracking unit. The sequencer
 only changes the mode from ``TRK_FLL`` to ``TRK_PLL``, and the owner stays the

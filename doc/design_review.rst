@@ -218,7 +218,8 @@ refill clock, a long stall and a shared RAM, and found no fault there.
 Changes after the review
 ------------------------
 
-Two departures from the plan were made during the design. They are listed
+Two departures from the plan were made during the design, and one state
+machine transition was changed after the top-level tests. They are listed
 here with the case that led to them.
 
 .. list-table::
@@ -242,3 +243,12 @@ here with the case that led to them.
        rounds one more bit. Some frequency and phase-word pairs still miss the
        target (see the README).
      - ``make test-frontend``: ``spur_fs12``, ``spur_worst``.
+   * - A fade that times out in HOLDOVER leaves ``loss`` high through
+       REACQUIRE and VERIFY. The holdover counts clear on the edge after
+       ``seed``, so the reacquired line saw the old ``loss`` in its first FLL
+       clock and went to HOLDOVER before it could pull in.
+     - medium
+     - The sequencer ignores ``loss`` in the ``seed`` clock, and the
+       assertion ``new_line_not_held_a`` checks that no seed is followed by
+       HOLDOVER.
+     - ``make test-top``: ``seq_reacquire``, ``seq_reacq_search``.

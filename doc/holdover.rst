@@ -437,7 +437,7 @@ VERIFY         rejected event, entered from REACQUIRE                           
 VERIFY         rejected event, entered from SEARCH                                 SEARCH      sweep goes on
 VERIFY         VERIFY_TIMEOUT                                                      SEARCH      new search
 FLL            recovery count above RECOVERY_BUDGET                                REACQUIRE   narrow start
-FLL            ``loss``                                                            HOLDOVER    count + 1
+FLL            ``loss``, except in the ``seed`` clock                              HOLDOVER    count + 1
 FLL            ``fll_converged``, after one update in this visit                   PLL
 FLL            FLL_TIMEOUT                                                         SEARCH      new search
 PLL            ``loss``                                                            HOLDOVER    count + 1
