@@ -244,13 +244,15 @@ module mbt_sequencer
 
   // Recovery budget, cleared only by a held lock or a move to a search. Nothing
   // counts in IDLE, SEARCH or REACQUIRE, so clearing while we stay there is the
-  // same as clearing on entry.
+  // same as clearing on entry. The held lock is still high in the clock that
+  // leaves PLL, and that exit must count, so it sets the count to one there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovery_q <= '0;
-    end else if (state_d == SEQ_IDLE || state_d == SEQ_SEARCH || state_d == SEQ_REACQUIRE ||
-                 dwell_held) begin
+    end else if (state_d == SEQ_IDLE || state_d == SEQ_SEARCH || state_d == SEQ_REACQUIRE) begin
       recovery_q <= '0;
+    end else if (dwell_held) begin
+      recovery_q <= RECOVERY_COUNT_W'(returned || hold_entry);
     end else if ((returned || hold_entry) && recovery_q != '1) begin
       recovery_q <= recovery_q + RECOVERY_COUNT_W'(1);
     end
@@ -345,6 +347,7 @@ module mbt_sequencer
       (state_q == SEQ_HOLDOVER && !hold_loaded_i && enable_i && !restart_i) |=> state_q == SEQ_HOLDOVER,
       clk_i, rst_ni)
   `MBT_ASSERT(agc_runs_only_tracking_a, !agc_freeze_o |-> owner_o == OWNER_TRACK, clk_i, rst_ni)
+  `MBT_ASSERT(pll_exit_counts_a, returned || hold_entry |=> recovery_q != '0, clk_i, rst_ni)
   `MBT_ASSERT(new_line_not_held_a, seed_o |=> state_q != SEQ_HOLDOVER, clk_i, rst_ni)
   `MBT_ASSERT(locked_after_handover_a, locked_o |-> handover_done_i && pll_locked_i, clk_i, rst_ni)
 
