@@ -183,9 +183,11 @@ counts the clocks, loop samples and tracking updates of every visit.
        :doc:`control` and :doc:`frontend` give, and the new gains (zero) hold
        the NCO still from the next update on.
    * - ``seq_commit_restart_update``
-     - Restart COMMIT in the clock of the loop's NCO write, a few updates into
-       FLL. The write reaches the NCO, SEARCH follows in the second clock
-       after the access clock, and the search loads the nominal frequency.
+     - Restart COMMITs a few updates into FLL, one in the clock of the loop's
+       NCO write and one in the clock of a loop update. The first write
+       reaches the NCO and the second is dropped. SEARCH follows in the
+       second clock after each access clock, and the search loads the
+       nominal frequency.
    * - ``seq_commit_dump``
      - COMMIT in the clock of a measurement result (live ``DUMP_LENGTH`` and
        restart with a new mask), and a restart whose flush falls in the clock

@@ -170,20 +170,38 @@ task automatic test_seq_commit_update();
   repeat (200) @(posedge clk);
 endtask
 
-// Restart COMMIT in the clock of a loop write, a few updates into FLL, before
-// the loop can have converged. The owner is still tracking in the access
-// clock and the clock after it, so the write reaches the NCO. SEARCH follows,
-// and the new search loads the nominal frequency.
+// The new search's first write, which loads the nominal frequency
+task automatic check_search_load(input logic [63:0] from);
+  longint unsigned deadline = cycle + expected("update_clocks");
+
+  do @(posedge clk);
+  while (u_dut.u_frontend.nco_status_o.freq == from && cycle < deadline);
+  observe($sformatf("search_load %0d %0d", $signed(u_dut.u_frontend.nco_status_o.freq),
+                    $signed(u_dut.u_frontend.nco_status_o.rate)));
+  check($signed(u_dut.u_frontend.nco_status_o.freq) == expected("nominal") &&
+        $signed(u_dut.u_frontend.nco_status_o.rate) == expected("search_rate"), $sformatf(
+        "NCO %0d rate %0d after the restart, expected the nominal %0d",
+        $signed(u_dut.u_frontend.nco_status_o.freq), $signed(u_dut.u_frontend.nco_status_o.rate),
+        expected("nominal")));
+endtask
+
+// Restart COMMITs a few updates into FLL, before the loop can have converged.
+// The first comes in the clock of a loop write, while tracking still owns
+// the NCO, so the write passes. The second comes in the clock of a loop
+// update, whose write would reach the steering 54 clocks later in SEARCH, so
+// it is dropped. Both go to SEARCH, and the new search loads the nominal
+// frequency.
 task automatic test_seq_commit_restart_update();
   logic [63:0] previous;
   logic [63:0] early;
   logic [63:0] written;
+  logic [63:0] freq;
   logic [2:0] state_before;
   logic [2:0] state_after;
   longint unsigned update;
   longint unsigned write;
-  longint unsigned deadline;
   longint unsigned write_delay;
+  bit moved;
   bit seen;
   bit reached;
 
@@ -193,6 +211,7 @@ task automatic test_seq_commit_restart_update();
   check(reached, $sformatf("no FLL, in %s", state_name(visit_state)));
   if (!reached) return;
 
+  // restart in the clock of a loop write
   repeat (3) wait_event(RACE_UPDATE, cycle, update);
   write = update + expected("update_clocks") + expected("loop_write_clocks");
   write_delay = expected("write_clocks") - expected("loop_write_clocks");
@@ -211,22 +230,41 @@ task automatic test_seq_commit_restart_update();
   observe($sformatf("restart_writes %0d %0d %0d", previous, early, written));
   check(seen, "no loop write in the restart COMMIT access clock");
   check(state_before == 3'd3 && state_after == 3'd1, $sformatf(
-        "%s then %s after the restart COMMIT, expected FLL then SEARCH", state_name(state_before),
-        state_name(state_after)));
+        "%s then %s after the restart COMMIT on the write, expected FLL then SEARCH",
+        state_name(state_before), state_name(state_after)));
   check(early == previous && written != previous,
         "the loop write in the restart COMMIT access clock did not reach the NCO on time");
+  check_search_load(written);
 
-  // the search's first write
-  deadline = cycle + expected("update_clocks");
-  do @(posedge clk);
-  while (u_dut.u_frontend.nco_status_o.freq == written && cycle < deadline);
-  observe($sformatf("search_load %0d %0d", $signed(u_dut.u_frontend.nco_status_o.freq),
-                    $signed(u_dut.u_frontend.nco_status_o.rate)));
-  check($signed(u_dut.u_frontend.nco_status_o.freq) == expected("nominal") &&
-        $signed(u_dut.u_frontend.nco_status_o.rate) == expected("search_rate"), $sformatf(
-        "NCO %0d rate %0d after the restart, expected the nominal %0d",
-        $signed(u_dut.u_frontend.nco_status_o.freq), $signed(u_dut.u_frontend.nco_status_o.rate),
-        expected("nominal")));
+  // restart in the clock of a loop update
+  wait_entries(3'd3, 1, expected("lock_clocks"), reached);
+  check(reached, $sformatf("no FLL after the restart, in %s", state_name(visit_state)));
+  if (!reached) return;
+  repeat (3) wait_event(RACE_UPDATE, cycle, update);
+  update += expected("update_clocks");
+  fork
+    commit_at(update, 32'h3, "restart_update");
+    event_at(update, RACE_UPDATE, seen, previous);
+    begin
+      state_at(update + expected("restart_state_clocks") - 1, state_before);
+      state_at(update + expected("restart_state_clocks"), state_after);
+    end
+  join
+  check(seen, "no loop update in the restart COMMIT access clock");
+  check(state_before == 3'd3 && state_after == 3'd1, $sformatf(
+        "%s then %s after the restart COMMIT on the update, expected FLL then SEARCH",
+        state_name(state_before), state_name(state_after)));
+  check_search_load(previous);
+
+  // the loop's write would land here
+  moved = 1'b0;
+  while (cycle + 1 < update + 2 * expected("write_clocks")) begin
+    @(posedge clk);
+    if ($signed(u_dut.u_frontend.nco_status_o.freq) != expected("nominal")) moved = 1'b1;
+  end
+  freq = u_dut.u_frontend.nco_status_o.freq;
+  observe($sformatf("restart_update_nco %0d %0d", previous, freq));
+  check(!moved, "the write of the update in the restart COMMIT access clock reached the NCO");
   reg_write("CONTROL", 32'h0);
   repeat (200) @(posedge clk);
 endtask

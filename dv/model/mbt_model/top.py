@@ -561,8 +561,8 @@ SEQ_TRANSITIONS = {
     "seq_ramp_limit": _LOCK_PATH,
     "agc_headroom": _LOCK_PATH,
     "seq_commit_update": _LOCK_PATH + [(4, 0)],
-    # restart commit a few updates into FLL, before it can converge
-    "seq_commit_restart_update": _LOCK_PATH[:3] + [(3, 1), (1, 0)],
+    # restart commits a few updates into FLL, before it can converge
+    "seq_commit_restart_update": _LOCK_PATH[:3] + [(3, 1)] + _LOCK_PATH[1:3] + [(3, 1), (1, 0)],
     "seq_commit_dump": [],
 }
 

@@ -203,7 +203,6 @@ Verification gaps
 - `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
 - The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
-- The specification contradicts itself on a restart COMMIT in the clock of a loop update: the interface page lets the loop's write through, but the write reaches the steering 54 clocks later, after SEARCH has taken the NCO, so the steering rule of the control page drops it. `seq_commit_restart_update` therefore commits in the clock of the write itself, and the update-clock case is not tested.
 - `dv/holdover` was written together with the unit, so only `dv/holdover_ind` is an independent check of holdover.
 - The shared halfband engine's rate assertions (request overrun, write overrun, read before write) have never been seen to fire, and its write arbitration between two waiting sources is not covered.
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
