@@ -397,18 +397,21 @@ def track_readings(marks):
 
 
 def check_third_order(expected, marks):
-    """Rate and frequency of the NCO once the loop has settled after the rate step."""
+    """NCO rate against the carrier's over the window after the loop has settled."""
     failures = []
-    locked = [c for c, w in marks.get("ncoport", []) if w[0] == "lock_after_step"]
-    if not locked:
-        return ["no lock after the rate step"]
-    rows = [r for r in track_readings(marks) if r[0] > locked[0] + expected["settle_clocks"] // 2]
-    if len(rows) < 5:
-        return [f"{len(rows)} NCO readings after the settle"]
-    worst_rate = max(abs(r[2] - r[3]) for r in rows)
+    start = [c for c, _ in marks.get("rate_window", [])]
+    end = [c for c, _ in marks.get("window_end", [])]
+    if not start or not end:
+        return ["the test did not reach the rate window after the step"]
+    rows = [r for r in track_readings(marks) if start[0] < r[0] <= end[0]]
+    if len(rows) < expected["window_updates"] - 1:
+        return [f"{len(rows)} NCO readings in the rate window, expected {expected['window_updates']}"]
+    rate_errors = [r[2] - r[3] for r in rows]
+    worst_rate = max(abs(e) for e in rate_errors)
     worst_freq = max(abs(r[1]) for r in rows)
-    print(f"{len(rows)} readings after the step: worst rate error {worst_rate:.1f} Hz/s, "
-          f"worst frequency error {worst_freq:.2f} Hz")
+    print(f"{len(rows)} readings from {expected['settle_updates']} updates after the step: "
+          f"mean rate error {np.mean(rate_errors):+.1f} Hz/s, worst {worst_rate:.1f} Hz/s "
+          f"(model noise {expected['rate_noise_hz_s']:.1f} Hz/s RMS), worst frequency error {worst_freq:.2f} Hz")
     if worst_rate > expected["rate_tolerance_hz_s"]:
         failures.append(f"NCO rate {worst_rate:.1f} Hz/s off the carrier's, "
                         f"tolerance {expected['rate_tolerance_hz_s']:.0f}")
@@ -431,11 +434,14 @@ def check_ramp_limit(expected, marks):
             rows.append((float(words[2]), int(words[0]) / top.FREQ_UNITS_PER_HZ - float(words[2])))
     beyond = [r for r in rows if r[0] > edge + 100.0]
     worst = max((abs(e) for _, e in rows), default=float("inf"))
-    print(f"{len(rows)} readings in lock, {len(beyond)} beyond the search edge, worst error {worst:.2f} Hz")
+    print(f"{len(rows)} readings in lock, {len(beyond)} beyond the search edge, worst error {worst:.2f} Hz "
+          f"(lock-in range {expected['track_tolerance_hz']:.1f} Hz)")
     if len(beyond) < 5:
         failures.append(f"only {len(beyond)} tracked readings beyond the search edge")
     if worst > expected["track_tolerance_hz"]:
         failures.append(f"NCO {worst:.2f} Hz off the ramp before the limit")
+    clamps = marks.get("clamp", [])
+    print(f"{len(clamps)} NCO clamps, the first at cycle {clamps[0][0] if clamps else None}")
     return failures
 
 

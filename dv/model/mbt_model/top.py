@@ -526,13 +526,15 @@ SEQ_SCENARIOS = {
                          "timeout": 8},
     "seq_low_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                        "timeout": 8, "dark": True},
-    # third-order loop on a 50 kHz/s ramp, which steps to 20 kHz/s in the handover
-    "seq_third_order": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+    # third-order loop on a 50 kHz/s ramp, which steps to 20 kHz/s in the handover.
+    # At 80 dB-Hz the rate noise of the 500 Hz loop is 45 Hz/s RMS, against 300 allowed.
+    "seq_third_order": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
                         "ramp_hz_s": 50e3, "third": True},
-    # 200 kHz/s ramp from 1.6 kHz below the edge of the wide search to FMAX,
-    # 0.4 kHz above it
-    "seq_ramp_limit": {"offset_hz": -1600.0, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                       "ramp_hz_s": 200e3, "third": True, "span": 0},
+    # 200 kHz/s ramp from 3.6 kHz below the edge of the wide search to FMAX,
+    # 0.4 kHz above it. The start sits a whole number of bins below the
+    # earlier 1.6 kHz, which keeps the line in the same place within its bin.
+    "seq_ramp_limit": {"offset_hz": -1600.0 - 2 * BIN_HZ, "cn0": 80.0, "search_rate_hz_s": 0.0,
+                       "synth": True, "ramp_hz_s": 200e3, "third": True, "span": 0, "handover": 0},
     # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
     # channel 3 20 dB below it
     # COMMIT in the clock of a loop update, and of a measurement result
@@ -573,12 +575,22 @@ PREFIX_ONLY = ("seq_ramp_limit",)
 
 THIRD_PLL_BN = 500.0
 THIRD_FLL_BN = 500.0
+# Two time constants of the FLL average (FLL_AVG_SHIFT = 4), so that the
+# FLL hands over a rate that has settled as well as a frequency
+THIRD_CONV_DWELL = 32
+# Loop delay of the main-path design
+THIRD_TAU = 50e-6
 RATE_STEP_HZ_S = 20e3
 RATE_STEP_UPDATES = 8
+# Part of the rate tolerance left to the transient, the rest is for noise
+RATE_SETTLE_HZ_S = 100.0
+RATE_WINDOW_UPDATES = 16
 NARROW_PLL_BN = 20.0
 NARROW_SUM_LOG2 = 10
 SEARCH_EDGE_MARGIN_HZ = 400.0
-CLAMP_MARGIN_HZ = 60.0
+CLAMP_MARGIN_HZ = 150.0
+CLAMP_TRIP_UNITS = 1 << 36
+CLAMP_LOAD_UNITS = 1 << 37
 
 
 def search_edge_hz(span_steps=0):
@@ -599,6 +611,57 @@ def loop_words(order, pll_bn, fll_bn, sum_log2):
         "TRK_FLL_C1": ld.encode(cf1, ld.FREQ_UNIT),
         "TRK_FLL_C2": ld.encode(cf2, ld.RATE_UNIT),
     }
+
+
+def third_order_loop():
+    """Coefficients and closed loop of the third-order PLL that loop_words encodes."""
+    from . import loop_design as ld
+    period = (1 << SUM_LOG2) / LOOP_RATE
+    c = ld.pll_coefficients(ld.analog_wn(THIRD_PLL_BN, 3), period, 3)
+    return c, period, ld.closed_loop(c, period, THIRD_TAU)
+
+
+def third_order_settle_updates():
+    """Updates after the handover until a rate error has decayed to RATE_SETTLE_HZ_S.
+
+    The starting error is the largest rate step the loop takes without a
+    slip (peak 0.336 dr / wn^2 within 0.22 turn, tracking page), and it
+    decays with the slowest closed-loop pole.
+    """
+    from . import loop_design as ld
+    _, period, (_, den) = third_order_loop()
+    wn = ld.analog_wn(THIRD_PLL_BN, 3)
+    largest_step = 0.22 * wn * wn / 0.336
+    poles = np.roots(np.trim_zeros(den, "b"))
+    slowest = max(np.log(z).real for z in poles if abs(z) > 0)
+    return int(np.ceil(np.log(largest_step / RATE_SETTLE_HZ_S) / -slowest))
+
+
+def rate_noise_rms(cn0_dbhz):
+    """RMS of the written rate in lock, in Hz/s, from the discriminator noise.
+
+    The noise of one sum has the variance 1 / (2 C/N0 T) rad^2 and reaches
+    the rate through (c3 / u) / (1 + G).
+    """
+    from . import loop_design as ld
+    c, period, _ = third_order_loop()
+    g = ld.open_loop(c, period, THIRD_TAU)
+    num = c[2] * g.den
+    den = np.convolve(ld.U, ld._add(g.den, g.num))
+    while True:
+        a, b = ld._deflate_unit_root(num), ld._deflate_unit_root(den)
+        if a is None or b is None:
+            break
+        num, den = a, b
+    h = ld.impulse_response(num / den[0], den / den[0])
+    sigma = 1.0 / (2.0 * np.pi * np.sqrt(2.0 * 10.0 ** (cn0_dbhz / 10.0) * period))
+    return float(sigma * np.sqrt(np.sum(h * h)))
+
+
+def third_order_lock_in_hz():
+    from . import loop_design as ld
+    return ld.THIRD_ORDER_A * ld.analog_wn(THIRD_PLL_BN, 3) / (2.0 * np.pi)
+
 
 # Holdover settings for fades within a top-level run: 1.024 ms C/N0
 # intervals, one interval to declare loss or recovery, and a lock dwell of
@@ -707,6 +770,10 @@ def seq_settings(name, scenario):
         values.update(loop_words(3, THIRD_PLL_BN, THIRD_FLL_BN, SUM_LOG2))
         values["TRK_SUM"] = regs.pack("TRK_SUM", FLL_SUM_LOG2=SUM_LOG2, PLL_SUM_LOG2=SUM_LOG2,
                                       PLL_THIRD_ORDER=1, LOCK_AVG_SHIFT=3, FLL_AVG_SHIFT=4)
+        threshold = int(round(FLL_CONV_HZ * (1 << SUM_LOG2) / LOOP_RATE * 2**20))
+        values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=threshold,
+                                           FLL_CONV_DWELL=THIRD_CONV_DWELL)
+        values["TRK_HANDOVER"] = scenario.get("handover", HANDOVER)
     if "span" in scenario:
         values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=scenario["span"], NARROW_STEPS=1)
     if name == "seq_ramp_limit":
@@ -754,18 +821,27 @@ def seq_expectations(name, scenario):
             "hold_freq_tolerance_hz": 20.0,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
         })
-    if scenario.get("third"):
+    if name == "seq_third_order":
+        update = expected["update_clocks"]
+        settle = HANDOVER - RATE_STEP_UPDATES + third_order_settle_updates()
         expected["step_updates"] = RATE_STEP_UPDATES
         expected["step_rate_mhz_s"] = int(RATE_STEP_HZ_S * 1e3)
-        expected["settle_clocks"] = 20 * expected["update_clocks"]
+        expected["settle_updates"] = settle
+        expected["settle_clocks"] = settle * update
+        expected["window_clocks"] = RATE_WINDOW_UPDATES * update
+        expected["window_updates"] = RATE_WINDOW_UPDATES
         expected["rate_tolerance_hz_s"] = 0.01 * RATE_STEP_HZ_S + 100.0
+        expected["rate_noise_hz_s"] = rate_noise_rms(scenario["cn0"])
     if name == "seq_ramp_limit":
         fmax = hz_to_freq(IF_HZ + search_edge_hz(0) + SEARCH_EDGE_MARGIN_HZ)
-        expected["fmax_lo"], expected["fmax_hi"] = split64(fmax)
+        expected["fmax"] = fmax
+        expected["clamp_trip"] = fmax - CLAMP_TRIP_UNITS
+        expected["clamp_load"] = fmax - CLAMP_LOAD_UNITS
         expected["fmax_mhz"] = int(round((IF_HZ + search_edge_hz(0) + SEARCH_EDGE_MARGIN_HZ) * 1e3))
         expected["edge_mhz"] = int(round((IF_HZ + search_edge_hz(0)) * 1e3))
         expected["clamp_margin_hz"] = int(CLAMP_MARGIN_HZ)
-        expected["track_tolerance_hz"] = 20.0
+        # Tracked means inside the lock-in range at every update, without a new pull-in
+        expected["track_tolerance_hz"] = third_order_lock_in_hz()
         expected["transitions_prefix"] = True
     if name == "agc_headroom":
         agc_expectations(scenario, expected)
