@@ -172,9 +172,12 @@ counts the clocks, loop samples and tracking updates of every visit.
        and no integrator saturation.
    * - ``seq_ramp_limit``
      - A 200 kHz/s ramp that carries the tracked carrier past the edge of the
-       wide search (span 0) and on to ``FMAX``, 400 Hz beyond it. The NCO
-       follows within 20 Hz past the edge, ``CLAMP_HIT`` stays clear until
-       the limit, and the NCO then sits at ``FMAX`` and never above it.
+       wide search (span 0) and on to ``FMAX``, 400 Hz beyond it. The PLL
+       locks before the edge and the NCO stays within the lock-in range past
+       it. ``CLAMP_HIT`` and ``INTEGRATOR_SAT`` stay clear until the limit.
+       Every NCO clamp follows the front end's clamp rule and loads
+       ``FMAX`` - 2^37 with a zero rate, and past the limit both flags are
+       set.
    * - ``seq_commit_update``, ``seq_commit_restart_update``
      - COMMIT in the access clock of a loop update. The update's write
        passes, the live set reaches the loop from the next update on, and a
