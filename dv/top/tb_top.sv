@@ -166,6 +166,7 @@ module tb_top;
   `include "top_tests_seq.svh"
   `include "top_tests_ctrl.svh"
   `include "top_tests_commit.svh"
+  `include "top_tests_track.svh"
   `include "top_cover.svh"
 
   initial begin
