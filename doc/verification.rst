@@ -193,6 +193,20 @@ counts the clocks, loop samples and tracking updates of every visit.
        0 degrees in every record, and the mean channel-0 power and
        crosspolar ratio over eight records lie within four standard
        deviations of the model.
+   * - ``flags_chain``
+     - Full-scale DC on channel 0 with the NCO standing still. The step out
+       of reset overshoots in the compensating FIR and both halfbands, a CIC
+       gain word of 0x3FFFF saturates the gain stage on the level itself, and
+       a programmable FIR of gain 2.5 saturates that stage. FLAGS is read
+       after each step and again after a clear, and must show exactly the
+       bits that the bit-exact chain model gives for every start of the step.
+   * - ``flags_agc``
+     - A crosspolar channel 55.6 dB above channel 0, beyond the AGC headroom,
+       with GAIN_INIT and GAIN_MAX at 2.0, below the gain that levels
+       channel 0. ``SAT_AGC`` is set from SEARCH on, ``AGC_GAIN_LIMIT`` from
+       the first FLL update, the gain reads GAIN_MAX in lock, both flags
+       come back after a clear, and every record in PLL carries the AGC's
+       set flag alone.
    * - ``reset_first_commit``, ``reset_first_enable``
      - COMMIT, a ``SHADOW_CHECK`` read, or ENABLE as the first access after
        reset, with the setup phase in the first clock after the release.
@@ -293,10 +307,20 @@ coverage counts them and ``make coverage`` reports each as hit or missed.
    * - ``fifo_full``, ``record_drop``, ``pps_reject``, ``pps_missing``
      - The record FIFO without room for a record, a record dropped, and a
        PPS edge rejected or missing.
-   * - ``flag_sat_mixer`` to ``flag_sat_agc``, ``flag_clamp_hit``,
+   * - ``flag_sat_cic_gain`` to ``flag_sat_agc``, ``flag_clamp_hit``,
        ``flag_integrator_sat``, ``flag_agc_gain_limit``,
        ``flag_record_drop``, ``flag_holdover_sat``
      - A FLAGS read that shows the flag.
+
+``SAT_MIXER`` and ``SAT_CIC_COMB`` cannot be set with legal settings, so they
+have assertions in place of cover points, checked in every top-level test.
+The largest mixer product is exactly (2^17 - 1) * 2^17, which rounds to the
+largest 18-bit value without saturating. With a CIC shift no larger than the
+host formula the last comb holds at most 131,071 * 2^9 = 2^26 - 512 plus a
+truncation error, which the pruning table bounds at 62 LSB (worst at
+R = 512), while the rounding to 24 bits saturates only from 2^26 - 4. A larger
+shift is accepted by the commit and wraps undetected, so the comb assertion
+holds off until a legal shift has been active for 100 clocks.
 
 Proofs
 ------

@@ -479,6 +479,21 @@ def check_agc(expected, marks, epoch):
     return failures
 
 
+def check_record_flags(expected, marks, epoch):
+    """Set flags of the records in lock: the AGC's alone, from channel 1."""
+    failures = []
+    end = [c for c, _ in marks.get("end", [])]
+    used = [r for r in meas_records(epoch) if r["state"] == 4 and (not end or r["cycle"] < end[0])]
+    print(f"{len(used)} measurement records in PLL")
+    if not used:
+        return ["no measurement record in PLL"]
+    for r in used:
+        if r["sat"] != expected["record_sat"]:
+            failures.append(f"record {r['sequence']}: set flags {r['sat']:02x}, "
+                            f"expected {expected['record_sat']:02x}")
+    return failures
+
+
 def check_commit_records(expected, marks, epoch):
     """Mask and set count of the two measurement records after each timed COMMIT."""
     failures = []
@@ -618,6 +633,8 @@ def check_records(opts, out, epochs):
                 failures.append(f"held rate {rate_hz_s:+.1f} Hz/s")
     if "carrier_uhz" in expected:
         failures += check_synth(test, expected, marks, epoch)
+    if "record_sat" in expected:
+        failures += check_record_flags(expected, marks, epoch)
     if "commit_outcomes" in expected:
         failures += check_commit_records(expected, marks, epoch)
     if test == "rec_pps_time":

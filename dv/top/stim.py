@@ -457,6 +457,10 @@ def main():
         top.write_seq_stimulus(name, opts.seed, out)
         if name in ("reset_first_commit", "seq_commit_dump"):
             quiet_samples(out / "adc.txt", rng)
+    elif name == "flags_chain":
+        top.write_flags_chain_stimulus(out)
+    elif name in top.FLAG_SCENARIOS:
+        top.write_flags_agc_stimulus(name, opts.seed, out)
     elif name not in ("reg_w1c", "reg_flag_clear_race", "pps_flag", "rec_backpressure",
                       "rec_pps_time", "rec_reset_flight"):
         print(f"unknown test {name}")

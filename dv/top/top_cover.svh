@@ -78,8 +78,6 @@ cp_pps_missing: cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_outp
 `define MBT_FLAG(NAME, BIT) \
   NAME: cover property (@(posedge clk) disable iff (!rst_n) cover_flags_read && prdata[BIT]);
 
-`MBT_FLAG(cp_flag_sat_mixer, 0)
-`MBT_FLAG(cp_flag_sat_cic_comb, 1)
 `MBT_FLAG(cp_flag_sat_cic_gain, 2)
 `MBT_FLAG(cp_flag_sat_comp_fir, 3)
 `MBT_FLAG(cp_flag_sat_halfband1, 4)
@@ -92,3 +90,19 @@ cp_pps_missing: cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_outp
 `MBT_FLAG(cp_flag_record_drop, 16)
 `MBT_FLAG(cp_flag_holdover_sat, 17)
 `undef MBT_FLAG
+
+// The mixer and the CIC comb rounding never saturate: the largest mixer
+// product is exactly (2^17 - 1) * 2^17, and with a shift no larger than the
+// host formula the last comb holds at most 2^26 - 512 plus a truncation error
+// below 62 LSB (at R = 512), where the rounding flags only from 2^26 - 4. The
+// comb check waits until a legal shift has been active for 100 clocks, since
+// the commit accepts a larger one and the front end leaves it undetected.
+wire [63:0] cover_ratio = 64'(u_dut.u_frontend.cfg_i.cic_ratio);
+wire cover_shift_legal = u_dut.u_frontend.cfg_i.cic_shift <= 50 &&
+    cover_ratio * cover_ratio * cover_ratio * cover_ratio * cover_ratio <=
+    64'd1 << (50 - u_dut.u_frontend.cfg_i.cic_shift);
+
+a_mixer_never_saturates: assert property (@(posedge clk) disable iff (!rst_n)
+    !u_dut.u_frontend.sat_o.mixer && !(cover_flags_read && prdata[0]));
+a_cic_comb_never_saturates: assert property (@(posedge clk) disable iff (!rst_n)
+    cover_shift_legal [* 100] |-> !u_dut.u_frontend.sat_o.cic_comb);

@@ -833,3 +833,154 @@ def write_seq_stimulus(name, seed, out):
     else:
         adc_file(out / "adc.txt", scenario, seed)
     write_expectations(out, seq_expectations(name, scenario))
+
+
+# Saturation flags at the top level
+
+FLAG_MASK = 0xFF | 1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"]
+STEP_CODE = -8192
+STEP_SETS = 100
+# Loop-rate sets waited after a step for its flags to reach FLAGS
+FLAG_WAIT_SETS = 40
+
+
+def chain_flags(values, code=STEP_CODE, sets=STEP_SETS):
+    """Saturation bits of a DC step on channel 0 through the front end and the chain.
+
+    The NCO stands still in IDLE, so the mixer passes the DC code times the
+    cosine of the phase word. The chain starts from cleared state at a reset
+    or at the flush of a commit, and the mixer pipeline may hand it up to a
+    decimation window of zeros first. Every such start is tried, and all
+    must agree. Returns the bits seen over the run, the bits still seen in
+    its last half, and the last set that holds an event of a bit that ends.
+    """
+    from . import decim, frontend, nco
+    cfg = active_settings(values)
+    ratio = cfg["cic_ratio"]
+    theta = np.uint64(cfg["phase_word"] << 24)
+    cos, nsin = nco.sincos(np.array([theta]))
+    coef = [regs.to_signed(c, 18) for c in cfg["fir_coef"]]
+    samples = sets * ratio * 2 * (1 << cfg["hb_count"]) * max(cfg["fir_decim"], 1)
+    outcomes = set()
+    last = 0
+    for zeros in range(ratio):
+        x = np.concatenate([np.zeros(zeros, np.int64), np.full(samples, code, np.int64)])
+        mixed_i, mixed_q, flag = nco.mix(x, np.full(len(x), cos[0]), np.full(len(x), nsin[0]))
+        bits = int(flag.any()) << decim.FLAG_MIXER
+        steady = 0
+        lanes = np.zeros((len(x) // ratio, decim.LANES), np.int64)
+        for lane, mixed in enumerate((mixed_i, mixed_q)):
+            if not mixed.any():
+                continue
+            data, comb, gain = frontend.cic_lane(mixed, cfg["cic_shift"], ratio, cfg["cic_gain"])
+            lanes[:, lane] = data
+            late = len(data) // 2
+            bits |= int(comb.any()) << decim.FLAG_CIC_COMB | int(gain.any()) << decim.FLAG_CIC_GAIN
+            steady |= int(comb[late:].any()) << decim.FLAG_CIC_COMB
+            steady |= int(gain[late:].any()) << decim.FLAG_CIC_GAIN
+        result = decim.run_chain(lanes, cfg["hb_count"], cfg["fir_decim"], coef)
+        for bit, events in result.stage_events.items():
+            if len(events):
+                bits |= 1 << bit
+                if events.max() >= len(result.sets) // 2:
+                    steady |= 1 << bit
+                else:
+                    last = max(last, int(events.max()))
+        outcomes.add((bits, steady))
+    if len(outcomes) != 1:
+        raise ValueError(f"flags depend on where the step falls: {outcomes}")
+    bits, steady = outcomes.pop()
+    return bits, steady, last
+
+
+def flags_chain_settings():
+    """The reset set, then a CIC gain above its trim, then a programmable FIR of gain 2.5."""
+    base = regs.reset_values()
+    gain = {"FE_CIC_GAIN": 0x3FFFF}
+    fir = {"FE_CIC_GAIN": base["FE_CIC_GAIN"], "DEC_COEF30": regs.FIR_UNITY,
+           "DEC_COEF32": regs.FIR_UNITY + 1 >> 1}
+    return [("step", {}), ("gain", gain), ("fir", fir)]
+
+
+def write_flags_chain_stimulus(out):
+    """Full-scale DC on channel 0, and the flags of each register set after its step."""
+    out = Path(out)
+    words = np.zeros((FILE_SAMPLES >> 8, 4), np.int64)
+    words[:, 0] = (STEP_CODE << 2) & 0xFFFF
+    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    values = regs.reset_values()
+    set_clocks = int(FS / LOOP_RATE)
+    expected = {"flag_mask": FLAG_MASK}
+    steady_before = 0
+    wait = 0
+    for label, changes in flags_chain_settings():
+        values.update(changes)
+        bits, steady, last = chain_flags(values)
+        # the steady bits of the set before stay, since the test clears none before a commit
+        expected[f"flags_{label}"] = bits | steady_before
+        expected[f"flags_{label}_steady"] = steady
+        steady_before = steady
+        wait = max(wait, last + 1)
+        if changes:
+            write_setup(out / f"{label}.txt", changes)
+    if wait > FLAG_WAIT_SETS // 2:
+        raise ValueError(f"step flags last until set {wait}")
+    expected["flag_wait_clocks"] = FLAG_WAIT_SETS * set_clocks
+    write_expectations(out, expected)
+
+
+# Channel 0 at 70 dB-Hz in a quiet file, and channel 1 a crosspolar carrier
+# 55.6 dB above it, far beyond the 45 dB of AGC headroom
+FLAG_SCENARIOS = {
+    "flags_agc": {"grid_steps": 43, "cn0": 70.0, "amplitude": 0.0015, "search_rate_hz_s": 0.0,
+                  "synth": True,
+                  "channels": [(20.0 * np.log10(0.9 / 0.0015), 90.0), (-20.0, 0.0), (-20.0, 0.0)]},
+}
+AGC_FLAG_GAIN = 2.0
+
+
+def flags_agc_expectations(scenario, expected):
+    """AGC flags with GAIN_INIT and GAIN_MAX both below the gain that levels channel 0.
+
+    From SEARCH on the AGC holds GAIN_INIT, which lifts channel 1 past full
+    scale in every set. The first update in FLL asks for more gain than
+    GAIN_MAX, and so does every later one. The chain itself stays below half
+    of full scale.
+    """
+    amplitude = scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN
+    level = (AGC_TARGET - np.log2(amplitude * amplitude)) / 2.0
+    strong = amplitude * 10 ** (scenario["channels"][0][0] / 20.0)
+    # the larger component of a complex sample is at least |z| / sqrt(2)
+    if level < AGC_FLAG_GAIN + 0.25 or strong * 2**AGC_FLAG_GAIN / np.sqrt(2.0) < 2**23:
+        raise ValueError("the AGC flag settings do not give both flags")
+    if scenario_amplitude(scenario) * 10 ** (scenario["channels"][0][0] / 20.0) + 6.0 * scenario_sigma(scenario) > 1.0:
+        raise ValueError("channel 1 clips at the ADC")
+    sat_agc = 1 << regs.FLAG_BITS["SAT_AGC"]
+    expected.update({
+        "flag_mask": FLAG_MASK,
+        "flag_wait_clocks": FLAG_WAIT_SETS * int(FS / LOOP_RATE),
+        "flags_idle": 0,
+        "flags_search": sat_agc,
+        "flags_locked": sat_agc | 1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"],
+        "record_sat": sat_agc,
+        "gain_max_q88": q88(AGC_FLAG_GAIN),
+        "level_gain": level,
+    })
+
+
+def write_flags_agc_stimulus(name, seed, out):
+    scenario = FLAG_SCENARIOS[name]
+    out = Path(out)
+    values = seq_settings(name, scenario)
+    values["AGC_GAIN_CFG"] = regs.pack("AGC_GAIN_CFG", GAIN_INIT=q88(AGC_FLAG_GAIN),
+                                       GAIN_MAX=q88(AGC_FLAG_GAIN))
+    write_setup(out / "setup.txt", values)
+    # the same low noise on every channel, so that channel 1 never clips at the ADC
+    rng = signals.rng(seed)
+    sigma = scenario_sigma(scenario)
+    channels = [signals.gaussian_noise(FILE_SAMPLES, sigma, rng) for _ in range(4)]
+    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    expected = seq_expectations(name, scenario)
+    flags_agc_expectations(scenario, expected)
+    write_expectations(out, expected)

@@ -209,7 +209,7 @@ Verification gaps
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
-- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 22 of the 69 cover points of the verification plan are not reached at the top level: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the saturation, clamp, gain-limit and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. Each is listed with its reason in `dv/coverage_known.tsv`; the mixer flag can never be set.
+- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 13 cover points of the verification plan are listed in `dv/coverage_known.tsv` as not reached at the top level, each with its reason: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the clamp, integrator and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. The saturation and AGC flag points were last counted in coverage runs of `flags_chain` and `flags_agc` alone, not in a full `make coverage`. The mixer and CIC comb flags cannot be set with legal settings and are assertions instead of cover points.
 
 Design
 
