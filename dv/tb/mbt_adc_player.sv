@@ -159,7 +159,10 @@ module mbt_adc_player #(
         ) < gap_per_mille)) begin
       adc_valid_o <= 1'b1;
       if (carrier_on) begin
-        sample_set_t set = samples[position];
+        // A declaration with an initializer here is static and is set only
+        // once, so the set is loaded from the file by a separate assignment.
+        sample_set_t set;
+        set = samples[position];
         for (int c = 0; c < CHANNELS; c++) set[c] = add_carrier(set[c], c);
         adc_data_o <= set;
         // frequency from the segment start, so a long ramp gathers no rounding
