@@ -188,10 +188,13 @@ counts the clocks, loop samples and tracking updates of every visit.
    * - ``agc_headroom``
      - Lock at 70 dB-Hz, a live commit to a 20 Hz loop with 1 ms sums, then
        the copolar channels fade to 35 dB-Hz with a crosspolar channel 30 dB
-       above them. The AGC gain rises by at least 4.0, no saturation flag
-       once it has settled, a sample-exact copy of channel 0 reads 0 dB and
-       0 degrees in every record, and the mean channel-0 power and
-       crosspolar ratio over eight records lie within four standard
+       above them. The AGC gain at 70 dB-Hz and its rise over the 12 updates
+       after the fade lie within the model's runs of the AGC loop (about 5.7
+       in log2 units, so the noise does not hold the gain back), no
+       saturation flag is seen once the gain has settled, a sample-exact
+       copy of channel 0 reads 0 dB and 0 degrees in every record, and the
+       mean channel-0 power and crosspolar ratio over the records after the
+       fade, taken while the gain climbs and after, lie within four standard
        deviations of the model.
    * - ``flags_chain``
      - Full-scale DC on channel 0 with the NCO standing still. The step out

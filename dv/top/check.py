@@ -448,18 +448,32 @@ def check_agc(expected, marks, epoch):
         if rel is None or rel[0] != 0.0 or rel[1] != 0.0:
             failures.append(f"record {r['sequence']}: copy of channel 0 reads {rel}")
             break
+    locked = [c for c, _ in marks.get("locked", [])]
+    fade = [c for c, _ in marks.get("fade", [])]
     settled = [c for c, _ in marks.get("settled", [])]
     end = [c for c, _ in marks.get("end", [])]
-    if not settled or not end:
+    if not locked or not fade or not settled or not end:
         return failures + ["the test did not reach the settled measurement"]
-    used = [r for r in meas_records(epoch) if settled[0] < r["cycle"] < end[0]]
+    # channel 0 at the full C/N0, where the AGC gain was read
+    strong = [r for r in meas_records(epoch) if locked[0] < r["cycle"] < fade[0]]
+    if not strong:
+        failures.append("no record between lock and the fade")
+    else:
+        ratio = np.mean([10 ** ((r["power"] - expected["high_power_db"]) / 10.0) for r in strong])
+        tolerance = expected["high_power_tolerance"] / np.sqrt(len(strong))
+        print(f"channel 0 before the fade: mean power {ratio:.4f} of the model's over {len(strong)} "
+              f"records, tolerance {tolerance:.4f}")
+        if abs(ratio - 1.0) > tolerance:
+            failures.append(f"channel-0 power {10 * np.log10(ratio):+.3f} dB off the model before the fade")
+    for r in meas_records(epoch):
+        if settled[0] + expected["fade_guard_clocks"] < r["cycle"] < end[0] and (r["sat"] or r["meas_sat"]):
+            failures.append(f"record {r['sequence']}: saturation {r['sat']:02x} {r['meas_sat']}")
+    # every record that holds only faded samples, while the gain climbs and after
+    used = [r for r in meas_records(epoch) if fade[0] + expected["fade_guard_clocks"] < r["cycle"] < end[0]]
     if len(used) < expected["meas_records_low"]:
-        failures.append(f"{len(used)} records after the AGC settled, expected {expected['meas_records_low']}")
+        failures.append(f"{len(used)} records after the fade, expected {expected['meas_records_low']}")
         if not used:
             return failures
-    for r in used:
-        if r["sat"] or r["meas_sat"]:
-            failures.append(f"record {r['sequence']}: saturation {r['sat']:02x} {r['meas_sat']}")
     ratio = np.mean([10 ** ((r["power"] - expected["low_power_db"]) / 10.0) for r in used])
     print(f"channel 0: mean power {ratio:.3f} of the carrier's, model {expected['power_mean_ratio']:.3f} "
           f"+/- {expected['power_mean_tolerance']:.3f}")

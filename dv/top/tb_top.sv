@@ -164,6 +164,7 @@ module tb_top;
   `include "top_tests_main.svh"
   `include "top_tests_records.svh"
   `include "top_tests_seq.svh"
+  `include "top_tests_agc.svh"
   `include "top_tests_flags.svh"
   `include "top_cover.svh"
 
@@ -228,7 +229,6 @@ module tb_top;
   `MBT_TEST("seq_low_search", test_seq_low_search())
   `MBT_TEST("seq_third_order", test_seq_third_order())
   `MBT_TEST("seq_ramp_limit", test_seq_ramp_limit())
-  `MBT_TEST("agc_headroom", test_agc_headroom())
   `MBT_TEST("seq_commit_update", test_seq_commit_update())
   `MBT_TEST("seq_commit_restart_update", test_seq_commit_restart_update())
   `MBT_TEST("seq_commit_dump", test_seq_commit_dump())

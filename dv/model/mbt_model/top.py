@@ -533,13 +533,15 @@ SEQ_SCENARIOS = {
     # 0.4 kHz above it
     "seq_ramp_limit": {"offset_hz": -1600.0, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                        "ramp_hz_s": 200e3, "third": True, "span": 0},
-    # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
-    # channel 3 20 dB below it
     # COMMIT in the clock of a loop update, and of a measurement result
     "seq_commit_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_dump": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "quiet": True},
-    "agc_headroom": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+    # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
+    # channel 3 20 dB below it. The carrier sits between two lines of the
+    # looped noise file, because a line on the carrier would add the same
+    # phasor to every record.
+    "agc_headroom": {"grid_steps": 43.5, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                      "channels": [(-5.0, 150.0), (0.0, 0.0), (-20.0, -60.0)], "fades": [1, 0, 1, 1],
                      "copy": 2, "low_cn0": 35.0},
 }
@@ -644,29 +646,107 @@ def synth_expectations(scenario, expected):
         expected[f"fade{c}"] = flag
 
 
+AGC_SETTLE_UPDATES = 12
+AGC_FLAG_RECORDS = 4
+AGC_TRIALS = 20_000
+
+
+def agc_gain_runs(scenario, updates, trials=AGC_TRIALS, seed=2718):
+    """AGC gain before the fade and its rise after a number of 1 ms updates.
+
+    Each trial runs the AGC loop of the tracking page on coherent sums of
+    2^k loop samples, with the carrier at the chain's gain and the noise of
+    the file, whose level the fade leaves alone. Half of the trials apply a
+    new gain one sum late, which the tracking page allows. The fade falls at
+    a uniform point of a sum, so the first sum after it mixes both levels.
+    The detector is log2 in floating point rounded to Q8.8, within 5e-5 of
+    mbt_log2, and the sample rounding of the gain is left out.
+    """
+    from . import track
+    rng = np.random.default_rng(seed)
+    k = NARROW_SUM_LOG2
+    length = 1 << k
+    high = scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN
+    low = high * 10 ** (-(scenario["cn0"] - scenario["low_cn0"]) / 20.0)
+    snr_high = 10 ** (scenario["cn0"] / 10.0) * length / LOOP_RATE
+    sigma = length * high / np.sqrt(2.0 * snr_high)
+    table = np.array(track.EXP_TABLE, dtype=np.float64)
+    limit_low, limit_high = -24 * 256, q88(8.0)
+    late = np.arange(trials) % 2 == 1
+
+    def detect(amplitude, gain):
+        linear = table[gain & 255] * 2.0 ** ((gain >> 8) - 17)
+        re = (length * amplitude + rng.normal(0.0, sigma, trials)) * linear
+        im = rng.normal(0.0, sigma, trials) * linear
+        power = np.rint(256.0 * np.log2(re * re + im * im)).astype(np.int64)
+        return power - 512 * k
+
+    gain = np.full(trials, regs.to_signed(q88((AGC_TARGET - np.log2(high * high)) / 2.0), 16),
+                   dtype=np.int64)
+    previous = gain.copy()
+
+    def update(amplitude):
+        nonlocal gain, previous
+        power = detect(amplitude, np.where(late, previous, gain))
+        previous = gain
+        gain = np.clip(gain + ((q88(AGC_TARGET) - power) >> 3), limit_low, limit_high)
+
+    for _ in range(40):
+        update(high)
+    start = gain.copy()
+    before = rng.uniform(0.0, 1.0, trials)
+    update(before * high + (1.0 - before) * low)
+    for _ in range(updates - 1):
+        update(low)
+    return start, gain - start
+
+
 def agc_expectations(scenario, expected):
-    """Statistics of the measurement records at the faded C/N0.
+    """Gain rise and statistics of the measurement records at the faded C/N0.
+
+    The AGC levels the log2 power of each coherent sum, so in steady state the
+    gain rises by half the fade in log2 units less a small noise term, and the
+    noise of the file does not pull it back. The accepted range of each gain
+    reading is the extremes of the model runs, widened by one standard
+    deviation.
 
     The sum of N loop samples holds the carrier at C/N0 T against the noise,
     with T = N / f_loop, since the chain is flat over 1/T around DC. The mean
     of the linear channel-0 power over M records is then (1 + 1/snr) times
-    the carrier's, with a variance of (2/snr + 1/snr^2) / M of it.
+    the carrier's, with a variance of (2/snr + 1/snr^2) / M of it. The AGC
+    gain cancels in every record, so records taken while it climbs count too.
     """
     low = scenario["low_cn0"]
     fade_db = scenario["cn0"] - low
     dump = regs.BY_NAME["MEAS_DUMP"].reset
     snr = 10 ** (low / 10.0) * dump / LOOP_RATE
-    records = 8
+    high_snr = 10 ** (scenario["cn0"] / 10.0) * dump / LOOP_RATE
+    update_clocks = (1 << NARROW_SUM_LOG2) * int(FS / LOOP_RATE)
+    settle_clocks = AGC_SETTLE_UPDATES * update_clocks
+    flag_clocks = AGC_FLAG_RECORDS * dump * int(FS / LOOP_RATE)
+    # the record that holds the fade is left out
+    records = (settle_clocks + flag_clocks) // (dump * int(FS / LOOP_RATE)) - 2
+    start, rise = agc_gain_runs(scenario, AGC_SETTLE_UPDATES)
     faded = dict(scenario)
     faded["amplitude"] = scenario_amplitude(scenario) * 10 ** (-fade_db / 20.0)
     expected.update({
         "fade_level_ppm": int(round(1e6 * 10 ** (-fade_db / 20.0))),
-        "narrow_clocks": 2 * (1 << NARROW_SUM_LOG2) * int(FS / LOOP_RATE),
-        "agc_settle_clocks": 2 * dump * int(FS / LOOP_RATE),
-        "meas_clocks": (records + 1) * dump * int(FS / LOOP_RATE),
+        "narrow_clocks": 2 * update_clocks,
+        "agc_settle_clocks": settle_clocks,
+        "agc_settle_updates": AGC_SETTLE_UPDATES,
+        "meas_clocks": flag_clocks,
         "meas_records_low": records,
-        "gain_rise_q88": int(round(256 * 4.0)),
+        # a record interval plus the chain's delay of a few sets
+        "fade_guard_clocks": (dump + 20) * int(FS / LOOP_RATE),
+        "gain_start_lo": int(np.floor(start.min() - start.std())),
+        "gain_start_hi": int(np.ceil(start.max() + start.std())),
+        "gain_rise_lo": int(np.floor(rise.min() - rise.std())),
+        "gain_rise_hi": int(np.ceil(rise.max() + rise.std())),
+        "gain_rise_mean": float(rise.mean()),
         "low_power_db": expected_power_db(faded),
+        "high_power_db": expected_power_db(scenario),
+        # four standard deviations of one record at the full C/N0, and the noise bias
+        "high_power_tolerance": 4.0 * np.sqrt(2.0 / high_snr) + 1.0 / high_snr,
         "sum_snr": snr,
         "power_mean_ratio": 1.0 + 1.0 / snr,
         "power_mean_tolerance": 4.0 * np.sqrt((2.0 / snr + 1.0 / snr**2) / records),

@@ -200,7 +200,8 @@ Verification gaps
 - The outcome of `hump` depends on the acquisition's decision timing: it is a statistical test on one seed.
 - A silent input gives every bin zero and a metric that passes the candidate threshold, so the sweep cycles through rejections instead of reporting no signal.
 - At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
-- `agc_headroom` allows several dB over eight records, because a 1 ms sum at 35 dB-Hz holds the carrier only 5 dB above the noise.
+- `agc_headroom` allows several dB on the mean channel-0 power and crosspolar ratio, because a 1 ms record at 35 dB-Hz holds the carrier only 5 dB above the noise. Its noise comes from a looped file of 2^20 samples (1.75 ms), so the records see the same few noise lines near the carrier rather than independent noise, while the model's tolerances assume independent records.
+- Before the ADC player loaded each set from the file ahead of adding the carrier, every test with a carrier made by the ADC model ran without the file's noise and with the carrier 2.3 dB high (the player summed the tone from sample to sample). Of those tests only `agc_headroom` and `flags_agc` have run since the fix.
 - `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
 - The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
