@@ -189,7 +189,6 @@ Tests kept as known failures
 - `seq_reacquire`, `seq_reacq_search` (`make test-top`): after a reacquired line verifies, FLL goes to HOLDOVER and back before PLL, where the model goes straight to PLL; not yet traced to the design or the model.
 - `seq_third_order` (`make test-top`): after the rate step during handover the NCO rate is 6,471 Hz/s off the carrier's against a tolerance of 300 Hz/s, at the top level only (the tracking bench's `rate_step_handover` passes); not yet traced.
 - `seq_ramp_limit` (`make test-top`): the 200 kHz/s carrier crosses the search edge before lock, and CLAMP_HIT rises with the NCO 2^37 units inside FMAX, which the front end's clamp rule allows and the test does not.
-- `agc_headroom` (`make test-top`): the AGC gain moves from -630 to -259 (Q8.8) where the test expects a rise of at least 1,024, so the headroom case with a 30 dB stronger crosspolar channel is not yet shown; not yet traced.
 - `seq_commit_update`, `seq_commit_restart_update`, `seq_commit_dump` (`make test-top`): the COMMIT race tests fail. The first expects the NCO write within 20 clocks of the update where the control specification puts it 54 clocks later, the second sees the loop write of the restart COMMIT clock dropped, and the third a result 600,008 clocks after the last set; the last two are not yet traced.
 
 Verification gaps
