@@ -535,13 +535,15 @@ SEQ_SCENARIOS = {
     # earlier 1.6 kHz, which keeps the line in the same place within its bin.
     "seq_ramp_limit": {"offset_hz": -1600.0 - 2 * BIN_HZ, "cn0": 80.0, "search_rate_hz_s": 0.0,
                        "synth": True, "ramp_hz_s": 200e3, "third": True, "span": 0, "handover": 0},
-    # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
-    # channel 3 20 dB below it
     # COMMIT in the clock of a loop update, and of a measurement result
     "seq_commit_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_dump": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "quiet": True},
-    "agc_headroom": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+    # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
+    # channel 3 20 dB below it. The carrier sits between two lines of the
+    # looped noise file, because a line on the carrier would add the same
+    # phasor to every record.
+    "agc_headroom": {"grid_steps": 43.5, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                      "channels": [(-5.0, 150.0), (0.0, 0.0), (-20.0, -60.0)], "fades": [1, 0, 1, 1],
                      "copy": 2, "low_cn0": 35.0},
 }
@@ -714,29 +716,107 @@ def synth_expectations(scenario, expected):
         expected[f"fade{c}"] = flag
 
 
+AGC_SETTLE_UPDATES = 12
+AGC_FLAG_RECORDS = 4
+AGC_TRIALS = 20_000
+
+
+def agc_gain_runs(scenario, updates, trials=AGC_TRIALS, seed=2718):
+    """AGC gain before the fade and its rise after a number of 1 ms updates.
+
+    Each trial runs the AGC loop of the tracking page on coherent sums of
+    2^k loop samples, with the carrier at the chain's gain and the noise of
+    the file, whose level the fade leaves alone. Half of the trials apply a
+    new gain one sum late, which the tracking page allows. The fade falls at
+    a uniform point of a sum, so the first sum after it mixes both levels.
+    The detector is log2 in floating point rounded to Q8.8, within 5e-5 of
+    mbt_log2, and the sample rounding of the gain is left out.
+    """
+    from . import track
+    rng = np.random.default_rng(seed)
+    k = NARROW_SUM_LOG2
+    length = 1 << k
+    high = scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN
+    low = high * 10 ** (-(scenario["cn0"] - scenario["low_cn0"]) / 20.0)
+    snr_high = 10 ** (scenario["cn0"] / 10.0) * length / LOOP_RATE
+    sigma = length * high / np.sqrt(2.0 * snr_high)
+    table = np.array(track.EXP_TABLE, dtype=np.float64)
+    limit_low, limit_high = -24 * 256, q88(8.0)
+    late = np.arange(trials) % 2 == 1
+
+    def detect(amplitude, gain):
+        linear = table[gain & 255] * 2.0 ** ((gain >> 8) - 17)
+        re = (length * amplitude + rng.normal(0.0, sigma, trials)) * linear
+        im = rng.normal(0.0, sigma, trials) * linear
+        power = np.rint(256.0 * np.log2(re * re + im * im)).astype(np.int64)
+        return power - 512 * k
+
+    gain = np.full(trials, regs.to_signed(q88((AGC_TARGET - np.log2(high * high)) / 2.0), 16),
+                   dtype=np.int64)
+    previous = gain.copy()
+
+    def update(amplitude):
+        nonlocal gain, previous
+        power = detect(amplitude, np.where(late, previous, gain))
+        previous = gain
+        gain = np.clip(gain + ((q88(AGC_TARGET) - power) >> 3), limit_low, limit_high)
+
+    for _ in range(40):
+        update(high)
+    start = gain.copy()
+    before = rng.uniform(0.0, 1.0, trials)
+    update(before * high + (1.0 - before) * low)
+    for _ in range(updates - 1):
+        update(low)
+    return start, gain - start
+
+
 def agc_expectations(scenario, expected):
-    """Statistics of the measurement records at the faded C/N0.
+    """Gain rise and statistics of the measurement records at the faded C/N0.
+
+    The AGC levels the log2 power of each coherent sum, so in steady state the
+    gain rises by half the fade in log2 units less a small noise term, and the
+    noise of the file does not pull it back. The accepted range of each gain
+    reading is the extremes of the model runs, widened by one standard
+    deviation.
 
     The sum of N loop samples holds the carrier at C/N0 T against the noise,
     with T = N / f_loop, since the chain is flat over 1/T around DC. The mean
     of the linear channel-0 power over M records is then (1 + 1/snr) times
-    the carrier's, with a variance of (2/snr + 1/snr^2) / M of it.
+    the carrier's, with a variance of (2/snr + 1/snr^2) / M of it. The AGC
+    gain cancels in every record, so records taken while it climbs count too.
     """
     low = scenario["low_cn0"]
     fade_db = scenario["cn0"] - low
     dump = regs.BY_NAME["MEAS_DUMP"].reset
     snr = 10 ** (low / 10.0) * dump / LOOP_RATE
-    records = 8
+    high_snr = 10 ** (scenario["cn0"] / 10.0) * dump / LOOP_RATE
+    update_clocks = (1 << NARROW_SUM_LOG2) * int(FS / LOOP_RATE)
+    settle_clocks = AGC_SETTLE_UPDATES * update_clocks
+    flag_clocks = AGC_FLAG_RECORDS * dump * int(FS / LOOP_RATE)
+    # the record that holds the fade is left out
+    records = (settle_clocks + flag_clocks) // (dump * int(FS / LOOP_RATE)) - 2
+    start, rise = agc_gain_runs(scenario, AGC_SETTLE_UPDATES)
     faded = dict(scenario)
     faded["amplitude"] = scenario_amplitude(scenario) * 10 ** (-fade_db / 20.0)
     expected.update({
         "fade_level_ppm": int(round(1e6 * 10 ** (-fade_db / 20.0))),
-        "narrow_clocks": 2 * (1 << NARROW_SUM_LOG2) * int(FS / LOOP_RATE),
-        "agc_settle_clocks": 2 * dump * int(FS / LOOP_RATE),
-        "meas_clocks": (records + 1) * dump * int(FS / LOOP_RATE),
+        "narrow_clocks": 2 * update_clocks,
+        "agc_settle_clocks": settle_clocks,
+        "agc_settle_updates": AGC_SETTLE_UPDATES,
+        "meas_clocks": flag_clocks,
         "meas_records_low": records,
-        "gain_rise_q88": int(round(256 * 4.0)),
+        # a record interval plus the chain's delay of a few sets
+        "fade_guard_clocks": (dump + 20) * int(FS / LOOP_RATE),
+        "gain_start_lo": int(np.floor(start.min() - start.std())),
+        "gain_start_hi": int(np.ceil(start.max() + start.std())),
+        "gain_rise_lo": int(np.floor(rise.min() - rise.std())),
+        "gain_rise_hi": int(np.ceil(rise.max() + rise.std())),
+        "gain_rise_mean": float(rise.mean()),
         "low_power_db": expected_power_db(faded),
+        "high_power_db": expected_power_db(scenario),
+        # four standard deviations of one record at the full C/N0, and the noise bias
+        "high_power_tolerance": 4.0 * np.sqrt(2.0 / high_snr) + 1.0 / high_snr,
         "sum_snr": snr,
         "power_mean_ratio": 1.0 + 1.0 / snr,
         "power_mean_tolerance": 4.0 * np.sqrt((2.0 / snr + 1.0 / snr**2) / records),
@@ -970,4 +1050,154 @@ def write_verify_bound_stimulus(name, seed, out):
                                + [(_S["SEARCH"], _S["VERIFY"]), (_S["VERIFY"], _S["SEARCH"])]
                                * len(VERIFY_BOUND_TIMEOUTS)
                                + [(_S["SEARCH"], _S["IDLE"])])
+
+
+# Saturation flags at the top level
+
+FLAG_MASK = 0xFF | 1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"]
+STEP_CODE = -8192
+STEP_SETS = 100
+# Loop-rate sets waited after a step for its flags to reach FLAGS
+FLAG_WAIT_SETS = 40
+
+
+def chain_flags(values, code=STEP_CODE, sets=STEP_SETS):
+    """Saturation bits of a DC step on channel 0 through the front end and the chain.
+
+    The NCO stands still in IDLE, so the mixer passes the DC code times the
+    cosine of the phase word. The chain starts from cleared state at a reset
+    or at the flush of a commit, and the mixer pipeline may hand it up to a
+    decimation window of zeros first. Every such start is tried, and all
+    must agree. Returns the bits seen over the run, the bits still seen in
+    its last half, and the last set that holds an event of a bit that ends.
+    """
+    from . import decim, frontend, nco
+    cfg = active_settings(values)
+    ratio = cfg["cic_ratio"]
+    theta = np.uint64(cfg["phase_word"] << 24)
+    cos, nsin = nco.sincos(np.array([theta]))
+    coef = [regs.to_signed(c, 18) for c in cfg["fir_coef"]]
+    samples = sets * ratio * 2 * (1 << cfg["hb_count"]) * max(cfg["fir_decim"], 1)
+    outcomes = set()
+    last = 0
+    for zeros in range(ratio):
+        x = np.concatenate([np.zeros(zeros, np.int64), np.full(samples, code, np.int64)])
+        mixed_i, mixed_q, flag = nco.mix(x, np.full(len(x), cos[0]), np.full(len(x), nsin[0]))
+        bits = int(flag.any()) << decim.FLAG_MIXER
+        steady = 0
+        lanes = np.zeros((len(x) // ratio, decim.LANES), np.int64)
+        for lane, mixed in enumerate((mixed_i, mixed_q)):
+            if not mixed.any():
+                continue
+            data, comb, gain = frontend.cic_lane(mixed, cfg["cic_shift"], ratio, cfg["cic_gain"])
+            lanes[:, lane] = data
+            late = len(data) // 2
+            bits |= int(comb.any()) << decim.FLAG_CIC_COMB | int(gain.any()) << decim.FLAG_CIC_GAIN
+            steady |= int(comb[late:].any()) << decim.FLAG_CIC_COMB
+            steady |= int(gain[late:].any()) << decim.FLAG_CIC_GAIN
+        result = decim.run_chain(lanes, cfg["hb_count"], cfg["fir_decim"], coef)
+        for bit, events in result.stage_events.items():
+            if len(events):
+                bits |= 1 << bit
+                if events.max() >= len(result.sets) // 2:
+                    steady |= 1 << bit
+                else:
+                    last = max(last, int(events.max()))
+        outcomes.add((bits, steady))
+    if len(outcomes) != 1:
+        raise ValueError(f"flags depend on where the step falls: {outcomes}")
+    bits, steady = outcomes.pop()
+    return bits, steady, last
+
+
+def flags_chain_settings():
+    """The reset set, then a CIC gain above its trim, then a programmable FIR of gain 2.5."""
+    base = regs.reset_values()
+    gain = {"FE_CIC_GAIN": 0x3FFFF}
+    fir = {"FE_CIC_GAIN": base["FE_CIC_GAIN"], "DEC_COEF30": regs.FIR_UNITY,
+           "DEC_COEF32": regs.FIR_UNITY + 1 >> 1}
+    return [("step", {}), ("gain", gain), ("fir", fir)]
+
+
+def write_flags_chain_stimulus(out):
+    """Full-scale DC on channel 0, and the flags of each register set after its step."""
+    out = Path(out)
+    words = np.zeros((FILE_SAMPLES >> 8, 4), np.int64)
+    words[:, 0] = (STEP_CODE << 2) & 0xFFFF
+    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    values = regs.reset_values()
+    set_clocks = int(FS / LOOP_RATE)
+    expected = {"flag_mask": FLAG_MASK}
+    steady_before = 0
+    wait = 0
+    for label, changes in flags_chain_settings():
+        values.update(changes)
+        bits, steady, last = chain_flags(values)
+        # the steady bits of the set before stay, since the test clears none before a commit
+        expected[f"flags_{label}"] = bits | steady_before
+        expected[f"flags_{label}_steady"] = steady
+        steady_before = steady
+        wait = max(wait, last + 1)
+        if changes:
+            write_setup(out / f"{label}.txt", changes)
+    if wait > FLAG_WAIT_SETS // 2:
+        raise ValueError(f"step flags last until set {wait}")
+    expected["flag_wait_clocks"] = FLAG_WAIT_SETS * set_clocks
+    write_expectations(out, expected)
+
+
+# Channel 0 at 70 dB-Hz in a quiet file, and channel 1 a crosspolar carrier
+# 55.6 dB above it, far beyond the 45 dB of AGC headroom
+FLAG_SCENARIOS = {
+    "flags_agc": {"grid_steps": 43, "cn0": 70.0, "amplitude": 0.0015, "search_rate_hz_s": 0.0,
+                  "synth": True,
+                  "channels": [(20.0 * np.log10(0.9 / 0.0015), 90.0), (-20.0, 0.0), (-20.0, 0.0)]},
+}
+AGC_FLAG_GAIN = 2.0
+
+
+def flags_agc_expectations(scenario, expected):
+    """AGC flags with GAIN_INIT and GAIN_MAX both below the gain that levels channel 0.
+
+    From SEARCH on the AGC holds GAIN_INIT, which lifts channel 1 past full
+    scale in every set. The first update in FLL asks for more gain than
+    GAIN_MAX, and so does every later one. The chain itself stays below half
+    of full scale.
+    """
+    amplitude = scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN
+    level = (AGC_TARGET - np.log2(amplitude * amplitude)) / 2.0
+    strong = amplitude * 10 ** (scenario["channels"][0][0] / 20.0)
+    # the larger component of a complex sample is at least |z| / sqrt(2)
+    if level < AGC_FLAG_GAIN + 0.25 or strong * 2**AGC_FLAG_GAIN / np.sqrt(2.0) < 2**23:
+        raise ValueError("the AGC flag settings do not give both flags")
+    if scenario_amplitude(scenario) * 10 ** (scenario["channels"][0][0] / 20.0) + 6.0 * scenario_sigma(scenario) > 1.0:
+        raise ValueError("channel 1 clips at the ADC")
+    sat_agc = 1 << regs.FLAG_BITS["SAT_AGC"]
+    expected.update({
+        "flag_mask": FLAG_MASK,
+        "flag_wait_clocks": FLAG_WAIT_SETS * int(FS / LOOP_RATE),
+        "flags_idle": 0,
+        "flags_search": sat_agc,
+        "flags_locked": sat_agc | 1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"],
+        "record_sat": sat_agc,
+        "gain_max_q88": q88(AGC_FLAG_GAIN),
+        "level_gain": level,
+    })
+
+
+def write_flags_agc_stimulus(name, seed, out):
+    scenario = FLAG_SCENARIOS[name]
+    out = Path(out)
+    values = seq_settings(name, scenario)
+    values["AGC_GAIN_CFG"] = regs.pack("AGC_GAIN_CFG", GAIN_INIT=q88(AGC_FLAG_GAIN),
+                                       GAIN_MAX=q88(AGC_FLAG_GAIN))
+    write_setup(out / "setup.txt", values)
+    # the same low noise on every channel, so that channel 1 never clips at the ADC
+    rng = signals.rng(seed)
+    sigma = scenario_sigma(scenario)
+    channels = [signals.gaussian_noise(FILE_SAMPLES, sigma, rng) for _ in range(4)]
+    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    expected = seq_expectations(name, scenario)
+    flags_agc_expectations(scenario, expected)
     write_expectations(out, expected)

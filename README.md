@@ -187,7 +187,6 @@ Tests kept as known failures
 - `hump_edge` (`make test-acq`): the edge of a 58 dB-Hz noise hump 10 kHz wide passes verification 113 bins from the beacon, with the model agreeing; the window-to-noise test cannot tell a wide hump's edge from a line.
 - `seq_holdover` (`make test-top`): the held rate misses its 500 Hz/s limit, because the test's second-order loop with a lock dwell of 4 updates lets the loop transient reach the tracker; the specification now requires a dwell that covers the transient.
 - `seq_reacquire`, `seq_reacq_search` (`make test-top`): after a reacquired line verifies, FLL goes to HOLDOVER and back before PLL, where the model goes straight to PLL; not yet traced to the design or the model.
-- `agc_headroom` (`make test-top`): the AGC gain moves from -630 to -259 (Q8.8) where the test expects a rise of at least 1,024, so the headroom case with a 30 dB stronger crosspolar channel is not yet shown; not yet traced.
 
 Verification gaps
 
@@ -197,7 +196,8 @@ Verification gaps
 - The outcome of `hump` depends on the acquisition's decision timing: it is a statistical test on one seed.
 - A silent input gives every bin zero and a metric that passes the candidate threshold, so the sweep cycles through rejections instead of reporting no signal.
 - At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
-- `agc_headroom` allows several dB over eight records, because a 1 ms sum at 35 dB-Hz holds the carrier only 5 dB above the noise.
+- `agc_headroom` allows several dB on the mean channel-0 power and crosspolar ratio, because a 1 ms record at 35 dB-Hz holds the carrier only 5 dB above the noise. Its noise comes from a looped file of 2^20 samples (1.75 ms), so the records see the same few noise lines near the carrier rather than independent noise, while the model's tolerances assume independent records.
+- Before the ADC player loaded each set from the file ahead of adding the carrier, every test with a carrier made by the ADC model ran without the file's noise and with the carrier 2.3 dB high (the player summed the tone from sample to sample). Of those tests only `agc_headroom` and `flags_agc` have run since the fix.
 - `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
 - The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
@@ -206,7 +206,7 @@ Verification gaps
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
-- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 22 of the 69 cover points of the verification plan are not reached at the top level: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the saturation, clamp, gain-limit and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. Each is listed with its reason in `dv/coverage_known.tsv`; the mixer flag can never be set.
+- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 13 cover points of the verification plan are listed in `dv/coverage_known.tsv` as not reached at the top level, each with its reason: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the clamp, integrator and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. The saturation and AGC flag points were last counted in coverage runs of `flags_chain` and `flags_agc` alone, not in a full `make coverage`. The mixer and CIC comb flags cannot be set with legal settings and are assertions instead of cover points.
 
 Design
 
