@@ -90,7 +90,7 @@ def build(bench, build_dir, coverage, threads):
     return bench, ok, run_cmd
 
 
-def run_test(test, run_cmd, build_dir, timeout, coverage):
+def run_test(test, run_cmd, build_dir, timeout, coverage, background):
     bench_dir = ROOT / "dv" / test["bench"]
     out = build_dir / test["name"]
     out.mkdir(parents=True, exist_ok=True)
@@ -99,6 +99,8 @@ def run_test(test, run_cmd, build_dir, timeout, coverage):
     start = time.time()
 
     def step(cmd):
+        if background:
+            cmd = ["nice", "-n", "10"] + cmd
         return subprocess.run(cmd, cwd=out, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=timeout)
 
@@ -142,6 +144,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--builds", type=int, default=3, help="benches built at once")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--build-only", action="store_true", help="build the benches, run no test")
     opts = parser.parse_args()
 
     # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
@@ -156,31 +159,48 @@ def main():
             print(f"no test named {opts.test} in {' '.join(opts.benches)}")
             return 1
     wanted = {t["bench"] for t in tests}
+    if opts.build_only:
+        wanted, tests = set(opts.benches), []
 
     # The top bench takes longest to compile, so it starts first; each build may
     # use every core, because the others spend much of their time in one-thread steps
     threads = max(1, opts.jobs)
     order = sorted(wanted, key=lambda b: (b != "top", b))
-    run_cmds = {}
-    failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.builds) as pool:
-        jobs = [pool.submit(build, b, build_dirs[b], opts.coverage, threads) for b in order]
-        for job in concurrent.futures.as_completed(jobs):
-            bench, ok, run_cmd = job.result()
-            if ok:
-                run_cmds[bench] = run_cmd
-    for test in tests:
-        if test["bench"] not in run_cmds:
-            failed += 1
-            print(f"{'FAIL (bench did not build)':40s} {test['bench']}/{test['name']}")
-    tests = sorted((t for t in tests if t["bench"] in run_cmds), key=weight, reverse=True)
+    failed = passed = known = 0
 
-    passed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        jobs = [pool.submit(run_test, t, run_cmds[t["bench"]], build_dirs[t["bench"]],
-                            opts.timeout, opts.coverage) for t in tests]
-        for job in concurrent.futures.as_completed(jobs):
+    # A bench's tests join the queue as soon as it is built, and a free job
+    # takes the longest test waiting. Tests started while a bench is still
+    # compiling run at a lower priority, because the top build is on the
+    # critical path.
+    builds = concurrent.futures.ThreadPoolExecutor(max_workers=opts.builds)
+    runs = concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs)
+    pending = {builds.submit(build, b, build_dirs[b], opts.coverage, threads): b for b in order}
+    waiting = []
+    running = {}
+    while pending or waiting or running:
+        while waiting and len(running) < opts.jobs:
+            test, run_cmd = waiting.pop(0)
+            job = runs.submit(run_test, test, run_cmd, build_dirs[test["bench"]], opts.timeout,
+                              opts.coverage, bool(pending))
+            running[job] = test
+        done, _ = concurrent.futures.wait(set(pending) | set(running),
+                                          return_when=concurrent.futures.FIRST_COMPLETED)
+        for job in done:
+            if job in pending:
+                del pending[job]
+                bench, ok, run_cmd = job.result()
+                for test in (t for t in tests if t["bench"] == bench):
+                    if ok:
+                        waiting.append((test, run_cmd))
+                    else:
+                        failed += 1
+                        print(f"{'FAIL (bench did not build)':40s} {bench}/{test['name']}")
+                if not ok and opts.build_only:
+                    failed += 1
+                waiting.sort(key=lambda item: weight(item[0]), reverse=True)
+                continue
             test, ok, why, seconds = job.result()
+            del running[job]
             name = f"{test['bench']}/{test['name']}"
             if test["known_fail"]:
                 known += 1
@@ -192,9 +212,11 @@ def main():
                 failed += 1
                 state = f"FAIL ({why})"
             print(f"{state:40s} {name} [{seconds:.0f} s]", flush=True)
+    builds.shutdown()
+    runs.shutdown()
     if known:
         print(f"{known} known-fail tests ran; they are listed as known issues in the README")
-    if opts.coverage and not opts.test:
+    if opts.coverage and not opts.test and not opts.build_only:
         # Lets make coverage take this run's data instead of running every test again
         head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
                               text=True).stdout.strip()
