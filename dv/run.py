@@ -7,6 +7,7 @@ import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -48,15 +49,23 @@ def weight(test):
 
 def verilator_build(bench, build_dir, coverage, threads):
     obj = build_dir / "obj"
+    # Sources are named relative to the bench, so that a copy of the tree
+    # compiles to the same C++. The coverage report needs absolute names.
+    bench_f = ROOT / "dv" / bench / "bench.f" if coverage else "bench.f"
     cmd = [
         "verilator", "--binary", "--timing", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "-j", str(threads),
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--top-module", f"tb_{bench}",
-        "-F", str(ROOT / "dv" / bench / "bench.f"),
+        "-F", str(bench_f),
         "-Mdir", str(obj), "-o", "Vtb",
     ]
+    # One object per generated file, whatever the number of jobs, so that a
+    # change to the design misses the compiler cache only where it lands
+    cmd += ["--output-groups", "0"]
+    if shutil.which("ccache"):
+        cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     return cmd, [str(obj / "Vtb")]
@@ -77,9 +86,13 @@ def build(bench, build_dir, coverage, threads):
         build_cmd, run_cmd = external_build(bench, build_dir)
     else:
         build_cmd, run_cmd = verilator_build(bench, build_dir, coverage, threads)
+    # The cache serves files compiled with a precompiled header only with this sloppiness
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(build_dir.parent / "ccache"))
+    env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     start = time.time()
     result = subprocess.run(build_cmd, cwd=ROOT / "dv" / bench, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True)
+                            stderr=subprocess.STDOUT, text=True, env=env)
     (build_dir / "build.log").write_text(result.stdout)
     ok = result.returncode == 0
     if not ok:

@@ -2,6 +2,7 @@
 """Apply each planted fault of mutants.tsv to a copy of the tree and run its test."""
 
 import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -10,6 +11,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).parent
 WORK = ROOT / "build" / "mutants"
+# Every copy compiles through one cache, so a fault recompiles only the C++ it changes
+CACHE_ENV = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
 
 
 def enabled_units():
@@ -44,8 +47,8 @@ def run(row):
         return row, "LINE GONE"
     select = [] if row["test"] == "*" else ["--test", row["test"]]
     result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"]] + select
-                            + ["--jobs", "2", "--timeout", "600"],
-                            cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+                            + ["--jobs", "2", "--timeout", "600"], cwd=copy, env=CACHE_ENV,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (copy / "result.log").write_text(result.stdout)
     if "build failed" in result.stdout:
         return row, "DOES NOT BUILD"
@@ -74,6 +77,16 @@ def main():
     proofs = subprocess.Popen([sys.executable, str(HERE / "equiv" / "prove.py")], cwd=ROOT,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
+    benches = sorted({r["bench"] for r in chosen})
+    if shutil.which("ccache") and benches:
+        # The unmodified benches fill the cache before the faulty copies build
+        env = dict(CACHE_ENV, MBT_BUILD=str(WORK / "base"))
+        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--build-only"]
+                                + benches, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        print(result.stdout, end="")
+    else:
+        print("no compiler cache: every faulty copy is built from scratch")
     bad = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
