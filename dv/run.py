@@ -47,7 +47,7 @@ def weight(test):
     return 0
 
 
-def verilator_build(bench, build_dir, coverage, threads):
+def verilator_build(bench, build_dir, coverage, threads, quick):
     obj = build_dir / "obj"
     # Sources are named relative to the bench, so that a copy of the tree
     # compiles to the same C++. The coverage report needs absolute names.
@@ -66,6 +66,12 @@ def verilator_build(bench, build_dir, coverage, threads):
     cmd += ["--output-groups", "0"]
     if shutil.which("ccache"):
         cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+    # Whole-program optimization, so that the runtime's assertion switch, which
+    # every assertion and cover point calls each time it is evaluated, is inlined.
+    # The link is not cached, so a quick build goes without it.
+    if not quick:
+        cmd += ["-MAKEFLAGS", "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto'",
+                "-LDFLAGS", f"-flto={threads}"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     return cmd, [str(obj / "Vtb")]
@@ -80,16 +86,17 @@ def external_build(bench, build_dir):
     return build, run
 
 
-def build(bench, build_dir, coverage, threads):
+def build(bench, build_dir, coverage, threads, quick):
     build_dir.mkdir(parents=True, exist_ok=True)
     if "MBT_SIM_BUILD" in os.environ and not coverage:
         build_cmd, run_cmd = external_build(bench, build_dir)
     else:
-        build_cmd, run_cmd = verilator_build(bench, build_dir, coverage, threads)
+        build_cmd, run_cmd = verilator_build(bench, build_dir, coverage, threads, quick)
     # The cache serves files compiled with a precompiled header only with this sloppiness
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(build_dir.parent / "ccache"))
-    env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    env.setdefault("CCACHE_SLOPPINESS",
+                   "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     start = time.time()
     result = subprocess.run(build_cmd, cwd=ROOT / "dv" / bench, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, env=env)
@@ -158,6 +165,8 @@ def main():
     parser.add_argument("--builds", type=int, default=3, help="benches built at once")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--build-only", action="store_true", help="build the benches, run no test")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile for build time, for benches that run one short test")
     opts = parser.parse_args()
 
     # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
@@ -187,7 +196,8 @@ def main():
     # critical path.
     builds = concurrent.futures.ThreadPoolExecutor(max_workers=opts.builds)
     runs = concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs)
-    pending = {builds.submit(build, b, build_dirs[b], opts.coverage, threads): b for b in order}
+    pending = {builds.submit(build, b, build_dirs[b], opts.coverage, threads, opts.quick_build): b
+               for b in order}
     waiting = []
     running = {}
     while pending or waiting or running:

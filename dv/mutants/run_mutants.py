@@ -47,8 +47,9 @@ def run(row):
         return row, "LINE GONE"
     select = [] if row["test"] == "*" else ["--test", row["test"]]
     result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"]] + select
-                            + ["--jobs", "2", "--timeout", "600"], cwd=copy, env=CACHE_ENV,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+                            + ["--jobs", "2", "--timeout", "600", "--quick-build"],
+                            cwd=copy, env=CACHE_ENV, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
     (copy / "result.log").write_text(result.stdout)
     if "build failed" in result.stdout:
         return row, "DOES NOT BUILD"
@@ -81,8 +82,8 @@ def main():
     if shutil.which("ccache") and benches:
         # The unmodified benches fill the cache before the faulty copies build
         env = dict(CACHE_ENV, MBT_BUILD=str(WORK / "base"))
-        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--build-only"]
-                                + benches, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--build-only",
+                                 "--quick-build"] + benches, cwd=ROOT, env=env, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True)
         print(result.stdout, end="")
     else:
