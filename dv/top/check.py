@@ -553,6 +553,35 @@ def check_synth(test, expected, marks, epoch):
     return failures
 
 
+def check_reacq(expected, marks):
+    """Held NCO after a loss in PLL, and the length of a timed-out FLL visit."""
+    failures = []
+    held = nco_port(marks, "held")
+    if "limit_freq" in expected:
+        if held is None:
+            failures.append("no NCO reading after the holdover load")
+        else:
+            bound = expected["hold_rate_bound_hz_s"]
+            print(f"held NCO {held[0]:+.2f} Hz from the carrier, rate {held[1]:+.1f} Hz/s, "
+                  f"bound {bound:.1f} Hz/s")
+            if abs(held[0]) > expected["hold_freq_tolerance_hz"]:
+                failures.append(f"held NCO {held[0]:+.2f} Hz off the carrier")
+            if abs(held[1]) > bound:
+                failures.append(f"held rate {held[1]:+.1f} Hz/s, bound {bound:.1f} Hz/s")
+    if "fll_timeout" in expected:
+        visits = [[int(w) for w in words] for _, words in marks.get("visit", [])]
+        ends = [v for v in visits if v[0] == 3 and v[1] == 1]
+        if len(ends) != 1:
+            failures.append(f"{len(ends)} FLL visits ending in SEARCH, expected 1")
+        else:
+            updates = ends[0][4]
+            print(f"FLL visit of {ends[0][2]} clocks and {updates} updates")
+            if updates != expected["fll_timeout"]:
+                failures.append(f"FLL left after {updates} updates, FLL_TIMEOUT "
+                                f"{expected['fll_timeout']}")
+    return failures
+
+
 def check_records(opts, out, epochs):
     failures = check_structure(epochs)
     marks = read_marks(out / "observed.txt")
@@ -620,6 +649,8 @@ def check_records(opts, out, epochs):
         failures += check_synth(test, expected, marks, epoch)
     if "commit_outcomes" in expected:
         failures += check_commit_records(expected, marks, epoch)
+    if opts.test in top.REACQ_SCENARIOS:
+        failures += check_reacq(expected, marks)
     if test == "rec_pps_time":
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":

@@ -164,6 +164,7 @@ module tb_top;
   `include "top_tests_main.svh"
   `include "top_tests_records.svh"
   `include "top_tests_seq.svh"
+  `include "top_tests_reacq.svh"
   `include "top_cover.svh"
 
   initial begin

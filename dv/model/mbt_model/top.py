@@ -718,7 +718,7 @@ def seq_settings(name, scenario):
         values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=1,
                                        N_VERIFY_M1=VERIFY_SPECTRA - 1)
         values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=0)
-    return values
+    return reacq_settings(scenario, values)
 
 
 def seq_expectations(name, scenario):
@@ -789,6 +789,7 @@ def seq_expectations(name, scenario):
     if name == "reset_first_enable":
         # one spectrum of 1,024 loop samples and its transform, twice over
         expected["first_event_clocks"] = 2 * (1024 * 600 + 20_000)
+    reacq_expectations(name, scenario, expected)
     return expected
 
 
@@ -833,3 +834,92 @@ def write_seq_stimulus(name, seed, out):
     else:
         adc_file(out / "adc.txt", scenario, seed)
     write_expectations(out, seq_expectations(name, scenario))
+
+
+# Reacquisition and holdover exits
+#
+# Each scenario takes one rare sequencer move of the control page. A
+# holdover estimate that the test reads needs a lock dwell that covers the
+# loop's transient after the handover, so those scenarios set it from the
+# loop rather than from HOLD_LOCK_DWELL.
+
+def lock_dwell_updates(pll_bn=PLL_BN):
+    """Four time constants of the second-order PLL's slowest closed-loop mode, in updates."""
+    from . import loop_design as ld
+    period = (1 << SUM_LOG2) / LOOP_RATE
+    wn = wn_second_order(pll_bn)
+    c = (2.0 * ZETA * wn - wn * wn * period / 2.0, wn * wn * period, 0.0)
+    _, den = ld.closed_loop(c, period, ld.TRACK_LATENCY / ld.F_ADC)
+    slowest = np.max(np.abs(np.roots(np.trim_zeros(den, "b"))))
+    return int(np.ceil(-4.0 / np.log(slowest)))
+
+
+# Clocks from a HOLDOVER entry to the NCO load: one loop sample, an
+# interval's processing (400) and HOLD_LATENCY (29), and the steering
+HOLD_LOAD_CLOCKS = 600 + 400 + 29 + 8
+# FMAX moved below the held carrier in HOLDOVER, above the nominal frequency
+LIMIT_BELOW_HZ = 2000.0
+REACQ_FLL_TIMEOUT = 2
+
+REACQ_SCENARIOS = {
+    # lock declared through the fade, so the C/N0 loss ends PLL
+    "seq_pll_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 8, "keep_lock": True, "settled_dwell": True},
+    # a recovery budget of 0, so the first return from PLL ends in REACQUIRE
+    "seq_reacq_budget": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 8, "budget": 0},
+    "seq_fll_timeout": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0,
+                        "fll_timeout": REACQ_FLL_TIMEOUT},
+}
+
+REACQ_TRANSITIONS = {
+    # loss in PLL, FMAX below the estimate, then a restart commit
+    "seq_pll_holdover": _LOCK_PATH + [(4, 5), (5, 1), (1, 0)],
+    # return from PLL over the budget, then a narrow candidate that fades in VERIFY
+    "seq_reacq_budget": _LOCK_PATH + [(4, 3), (3, 6), (6, 2), (2, 6), (6, 0)],
+    "seq_fll_timeout": [(0, 1), (1, 2), (2, 3), (3, 1), (1, 0)],
+}
+
+SEQ_SCENARIOS.update(REACQ_SCENARIOS)
+SEQ_TRANSITIONS.update(REACQ_TRANSITIONS)
+
+
+def reacq_settings(scenario, values):
+    if scenario.get("keep_lock"):
+        values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=0x8000)
+    if scenario.get("settled_dwell"):
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
+    if "budget" in scenario:
+        values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", RECOVERY_BUDGET=scenario["budget"],
+                                           REACQ_LIMIT=HOLD_REACQ_LIMIT)
+    if "fll_timeout" in scenario:
+        values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", FLL_TIMEOUT=scenario["fll_timeout"])
+    return values
+
+
+def reacq_expectations(name, scenario, expected):
+    if scenario.get("settled_dwell"):
+        dwell = lock_dwell_updates()
+        expected["lock_dwell"] = dwell
+        expected["qualify_clocks"] = ((HANDOVER + dwell) * expected["update_clocks"]
+                                      + 2 * expected["interval_clocks"])
+    if name not in REACQ_SCENARIOS:
+        return
+    set_clocks = int(FS / LOOP_RATE)
+    span = regs.unpack("ACQ_SPAN", regs.BY_NAME["ACQ_SPAN"].reset)
+    expected.update({
+        "set_clocks": set_clocks,
+        "hold_load_clocks": HOLD_LOAD_CLOCKS,
+        # the settle, the verification spectra and one more spectrum for the decision
+        "verify_clocks": (SETTLE + (span["N_VERIFY_M1"] + 2) * 1024) * set_clocks,
+    })
+    if scenario.get("keep_lock"):
+        limit = hz_to_freq(carrier_hz(scenario) - LIMIT_BELOW_HZ)
+        expected["limit_lo"], expected["limit_hi"] = split64(limit)
+        expected["limit_freq"] = limit
+        interval_s = expected["interval_clocks"] / FS
+        expected["hold_rate_bound_hz_s"] = held_rate_bound(PLL_BN, scenario["cn0"], interval_s,
+                                                           2.0**-2, 2.0**-5)
+    if "fll_timeout" in scenario:
+        expected["fll_timeout"] = scenario["fll_timeout"]
+        expected["fll_clocks"] = (scenario["fll_timeout"] + 1) * expected["update_clocks"]
