@@ -276,7 +276,7 @@ task automatic test_seq_holdover();
   reg_write("CONTROL", 32'h1);
   wait_lock(expected("lock_clocks"), locked);
   check(locked, "no lock before the fade");
-  repeat (3 * expected("interval_clocks")) @(posedge clk);
+  repeat (expected("qualify_clocks")) @(posedge clk);
 
   // Fade just after a C/N0 interval ends, so the model's order holds.
   @(posedge u_dut.u_cn0.cn0_o.valid);

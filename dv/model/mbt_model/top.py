@@ -402,8 +402,9 @@ def record_settings(name, scenario):
         values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=HOLD_SUB_LOG2,
                                       INTERVAL_LOG2=HOLD_INTERVAL_LOG2, BW_DB=q88(bw))
         values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=64)
-        # intervals correct the estimates only after the lock dwell
-        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
+        # The dwell covers the loop's transient after the handover, so that
+        # the qualified intervals hold the carrier and not the pull-in.
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
     return values
 
 
@@ -500,6 +501,11 @@ def write_record_stimulus(name, seed, out):
                 "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq")
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
+        if name == "seq_holdover":
+            # the handover and the dwell, then two intervals under the lock
+            dwell = HANDOVER + lock_dwell_updates()
+            qualify = dwell * expected["update_clocks"] + 2 * expected["interval_clocks"]
+            handle.write(f"qualify_clocks {qualify}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
 
 
