@@ -521,9 +521,9 @@ SEQ_SCENARIOS = {
     "reset_first_enable": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     # fades at the ADC, with the carrier made by the ADC model
     "seq_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                      "timeout": 2},
+                      "timeout": 2, "settled_dwell": True},
     "seq_reacq_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 2},
+                         "timeout": 2, "settled_dwell": True},
     "seq_enable_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                             "timeout": 8},
     "seq_enable_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
