@@ -8,8 +8,12 @@ localparam int unsigned FLAG_HOLDOVER_SAT = 17;
 // Acquisition starts, counted while on
 bit acq_start_count_on = 1'b0;
 int unsigned acq_starts = 0;
+int unsigned acq_narrow_starts = 0;
 always @(posedge clk) begin
-  if (acq_start_count_on && u_dut.u_acq.ctrl_i.start) acq_starts++;
+  if (acq_start_count_on && u_dut.u_acq.ctrl_i.start) begin
+    acq_starts++;
+    if (u_dut.u_acq.ctrl_i.narrow) acq_narrow_starts++;
+  end
 end
 
 task automatic check_status_fields(input string where, input logic [2:0] state,
@@ -125,9 +129,9 @@ task automatic test_seq_reacq_budget();
   lock_or_fail("first");
   if (errors != 0) return;
   fade_after_lock();
+  acq_start_count_on = 1'b1;
   wait_state_entry(3'd6, "hold_clocks", reached);
   if (!reached) return;
-  acq_start_count_on = 1'b1;
   set_carrier_levels(1.0);
   observe("return");
   check(moves[3][6] == 1 && last_visit_clocks[3] <= 2, $sformatf(
@@ -150,8 +154,9 @@ task automatic test_seq_reacq_budget();
   read_status(last_state);
   check(last_state == 3'd6 && last_status[5:4] == OWNER_ACQUISITION && last_status[12],
         $sformatf("STATUS %08h after the rejection, expected a busy narrow search", last_status));
-  check(acq_starts == 1, $sformatf("%0d acquisition starts from the narrow start on, expected 1",
-                                   acq_starts));
+  check(acq_starts == 1 && acq_narrow_starts == 1, $sformatf(
+        "%0d acquisition starts (%0d narrow) from the fade to the rejection, expected the narrow one",
+        acq_starts, acq_narrow_starts));
   stop_to_idle();
 endtask
 
