@@ -169,6 +169,7 @@ module tb_top;
   `include "top_tests_track.svh"
   `include "top_tests_agc.svh"
   `include "top_tests_flags.svh"
+  `include "top_tests_reacq.svh"
   `include "top_cover.svh"
 
   initial begin
