@@ -107,8 +107,13 @@ module mbt_nco_steer
       clamp_o   <= 1'b0;
     end else begin
       nco_cmd_o <= cmd_q;
+      // A write held at a limit also stops the rate. The NCO drops its own
+      // trips for four clocks after a frequency write, so an outward rate
+      // would carry it past the limit before its clamp acts.
       if (clamp) begin
-        nco_cmd_o.freq <= below ? limit_lo_q : limit_hi_q;
+        nco_cmd_o.freq    <= below ? limit_lo_q : limit_hi_q;
+        nco_cmd_o.rate_en <= 1'b1;
+        nco_cmd_o.rate    <= '0;
       end
       clamp_o <= clamp;
     end
@@ -133,6 +138,8 @@ module mbt_nco_steer
               ($past(limit_lo_q)) <= $signed($past(limit_hi_q))) |-> ($signed(nco_cmd_o.freq)
               >= $signed($past(limit_lo_q)) && $signed(nco_cmd_o.freq) <= $signed
               ($past(limit_hi_q))), clk_i, rst_ni)
+  `MBT_ASSERT(clamped_write_stops_a, clamp |=> nco_cmd_o.rate_en && nco_cmd_o.rate == '0, clk_i,
+              rst_ni)
   `MBT_ASSERT_KNOWN(cmd_valid_known_a, nco_cmd_o.valid, clk_i, rst_ni)
 
 endmodule
