@@ -368,11 +368,14 @@ the rate enabled and a rate of zero, so the NCO stays at the frequency it had.
 
 Every load-mode write that carries a frequency is clamped to the tracking
 limits ``FMIN`` and ``FMAX``. The compare runs as two 32-bit halves in the
-first clock and the clamp is applied in the second. A clamped write raises
+first clock and the clamp is applied in the second. A clamped write also
+loads a zero rate, so the NCO stops at the limit. Its own rate would carry the
+NCO past the limit, because the NCO ignores its trip point for four clocks
+after a frequency write (see :doc:`frontend`). A clamped write raises
 ``FLAGS.CLAMP_HIT``. Add-mode writes pass unchanged, since only the NCO knows
 the frequency they land on, and the NCO clamps its own running frequency (see
 :doc:`frontend`).
 
 The assertions ``one_owner_a`` and ``only_owner_passes_a`` check that no more
-than one unit gets through and only the owner, and ``load_inside_limits_a``
-checks the clamp.
+than one unit gets through and only the owner. ``load_inside_limits_a``
+checks the clamp and ``clamped_write_stops_a`` its zero rate.

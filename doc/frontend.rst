@@ -112,7 +112,7 @@ Tracking-limit clamp
 The clamp keeps the frequency inside ``cfg_i.limit_lo`` and
 ``cfg_i.limit_hi`` in every state. It compares the frequency a few clocks
 late against a trip point 2^36 frequency units (2^20 integer LSB, about
-2.2 mHz) inside each limit. All values are signed 64-bit numbers.
+2.2 Hz) inside each limit. All values are signed 64-bit numbers.
 
 ===========  ==================================  ==========================
 Side         Trips when                          Value loaded
