@@ -18,12 +18,9 @@ end
 // clamp_hit pulse in clock m+9. Every pulse must therefore find the trip
 // point in the status of the clocks before it.
 //
-// A load at the limit with an outward rate trips at once and still ramps
-// for the four samples before the clamp load, so the NCO may stand above
-// FMAX for at most four clocks, by at most the rate per sample each, and
-// the clamp must follow.
+// The steering gives a write that it clamps to a limit a zero rate, so the
+// NCO never stands above FMAX, not even in the clocks before a clamp load.
 localparam int unsigned CLAMP_HISTORY = 8;
-localparam int unsigned CLAMP_STEPS = 4;
 
 logic signed [63:0] limit_high = '0;
 logic signed [63:0] clamp_trip = '0;
@@ -32,8 +29,6 @@ logic signed [63:0] status_history[CLAMP_HISTORY];
 bit clamp_watch = 1'b0;
 longint unsigned trip_cycle = 0;
 int unsigned above_limit = 0;
-int unsigned above_run = 0;
-int unsigned bad_above = 0;
 int unsigned clamp_pulses = 0;
 int unsigned clamps_in_pll = 0;
 
@@ -45,20 +40,9 @@ always @(posedge clk) begin
     bit tripped;
     freq = $signed(u_dut.u_frontend.nco_status_o.freq);
     if (freq > limit_high) begin
-      logic signed [63:0] rate;
-      rate = 64'($signed(u_dut.u_frontend.nco_status_o.rate));
       above_limit++;
-      above_run++;
-      if (above_run > CLAMP_STEPS || rate <= 0 || freq - limit_high > rate * longint'(above_run)) begin
-        bad_above++;
-        observe($sformatf("above %0d rate %0d run %0d", freq - limit_high, rate, above_run));
-      end
-    end else begin
-      if (above_run != 0 && !u_dut.u_frontend.nco_status_o.clamp_hit) begin
-        bad_above++;
-        observe($sformatf("above without a clamp after %0d clocks", above_run));
-      end
-      above_run = 0;
+      observe($sformatf("above %0d rate %0d", freq - limit_high,
+                        $signed(u_dut.u_frontend.nco_status_o.rate)));
     end
     if (freq >= clamp_trip && trip_cycle == 0) trip_cycle = cycle;
     if (u_dut.u_frontend.nco_status_o.clamp_hit) begin
@@ -171,8 +155,7 @@ task automatic test_seq_ramp_limit();
                                       clamp_pulses));
   check(data[9], "no CLAMP_HIT with the carrier past FMAX");
   check(data[11], "no INTEGRATOR_SAT with the carrier past FMAX");
-  check(bad_above == 0, $sformatf("NCO above FMAX outside the clamp rule in %0d of %0d clocks",
-                                  bad_above, above_limit));
+  check(above_limit == 0, $sformatf("NCO above FMAX in %0d clocks", above_limit));
   track_log_on = 1'b0;
   reg_write("CONTROL", 32'h0);
 endtask

@@ -193,9 +193,11 @@ module mbt_sequencer_props_tb
              clocks, holdover_visits, watched_entries, longest_cycle);
     $display("covers: budget_ends_cycle %0d, timeout_ends_visit %0d, dwell_ends_cycle %0d",
              budget_ends_cycle_hits, timeout_ends_visit_hits, dwell_ends_cycle_hits);
+    // With a budget of 0 every cycle ends in REACQUIRE before a lock dwell can
+    // end it, so the dwell cover is required only with a budget of 1 or more
     if ((budget == SETTING_MAX && budget_ends_cycle_hits == 0) ||
         (hold_timeout_cfg == SETTING_MAX && timeout_ends_visit_hits == 0) ||
-        (lock_dwell == SETTING_MAX && dwell_ends_cycle_hits == 0)) begin
+        (lock_dwell == SETTING_MAX && budget != 0 && dwell_ends_cycle_hits == 0)) begin
       $error("a cover point of the harness was not reached");
     end
     $finish;
