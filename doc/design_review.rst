@@ -252,3 +252,19 @@ here with the case that led to them.
        assertion ``new_line_not_held_a`` checks that no seed is followed by
        HOLDOVER.
      - ``make test-top``: ``seq_reacquire``, ``seq_reacq_search``.
+   * - A PLL exit to HOLDOVER while ``locked`` is high cleared the recovery
+       count on the ``locked`` level in the same clock as its increment, so
+       HOLDOVER began with a count of 0 and the recovery budget lost one
+       cycle.
+     - medium
+     - The clock that leaves PLL sets the count to 1, and the assertion
+       ``pll_exit_counts_a`` checks every such exit.
+     - ``make test-top``: ``seq_pll_holdover``, ``seq_reacq_budget``.
+   * - A loop write that the steering limits to ``FMAX`` kept the loop's
+       outward rate, and a fresh write holds off the NCO's trip for four
+       samples, so the frequency passed ``FMAX`` for four clocks before the
+       clamp load.
+     - low
+     - The steering gives every write that it clamps to a limit a zero rate
+       (assertion ``clamped_write_stops_a``).
+     - ``make test-top``: ``seq_ramp_limit``.

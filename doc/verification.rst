@@ -148,10 +148,32 @@ counts the clocks, loop samples and tracking updates of every visit.
      - Verification over four spectra with a ``VERIFY_TIMEOUT`` of 0 and 1:
        VERIFY lasts no loop sample and exactly 1,024 loop samples, then a new
        search. The reset timeout then lets the line verify.
+   * - ``seq_verify_bound``
+     - The same two timeouts on a carrier found in the first spectrum, in two
+       short visits (one clock, then exactly 1,024 loop samples), without
+       the final lock. It is the short test of the VERIFY bound for the
+       planted faults.
    * - ``seq_holdover``
      - A fade after lock: PLL, FLL, HOLDOVER and recovery through FLL. The
-       held frequency within 20 Hz and the held rate within 500 Hz/s or the
-       bound of :doc:`holdover` (held rate after lock), whichever is tighter.
+       lock dwell is four time constants of the PLL's slowest mode (90
+       updates), as :doc:`holdover` requires of the first qualifying
+       interval. The held frequency within 20 Hz and the held rate within
+       500 Hz/s or the bound of :doc:`holdover` (held rate after lock),
+       whichever is tighter.
+   * - ``seq_pll_holdover``
+     - A fade after lock with the lock detector held, so that PLL goes
+       straight to HOLDOVER. ``RECOVERY_COUNT`` reads 1 in HOLDOVER, the
+       holdover load lies within the held-rate bound, ``FMAX`` lowered below
+       the estimate sets ``HOLDOVER_SAT`` with the estimate at ``FMAX`` and a
+       zero rate, and a restart COMMIT goes from HOLDOVER to SEARCH with the
+       count cleared and the NCO at the nominal frequency.
+   * - ``seq_reacq_budget``
+     - A recovery budget of 0: FLL leaves for REACQUIRE within two clocks of
+       its entry, and a narrow candidate faded during VERIFY is rejected back
+       to REACQUIRE, with exactly one narrow acquisition start.
+   * - ``seq_fll_timeout``
+     - An ``FLL_TIMEOUT`` of 2: the FLL visit holds exactly two updates and
+       ends in a new search that loads the nominal frequency.
    * - ``seq_reacquire``
      - A fade past the holdover timeout. The narrow search starts within
        20 Hz of the held carrier, finds it as it returns, and the loop locks
@@ -159,6 +181,9 @@ counts the clocks, loop samples and tracking updates of every visit.
    * - ``seq_reacq_search``
      - The carrier stays away through ``REACQ_LIMIT`` narrow sweeps, the
        sequencer falls back to SEARCH and locks when the carrier returns.
+       In both reacquisition tests the verified line goes from FLL to PLL
+       with no HOLDOVER visit, because a new line starts with the loss
+       cleared.
    * - ``seq_drift_beyond``
      - The carrier drifts at 1 MHz/s during the fade and returns more than
        1 kHz from the held frequency. Recovery is declared, the FLL pulls in
@@ -167,17 +192,22 @@ counts the clocks, loop samples and tracking updates of every visit.
      - A search through three C/N0 intervals with no carrier, each below the
        loss threshold, then the carrier. The verified line must reach PLL.
    * - ``seq_third_order``
-     - The third-order loop on a 50 kHz/s ramp that steps to 20 kHz/s eight
-       updates into the handover. Lock, the NCO rate within 1% plus 100 Hz/s
-       and no integrator saturation.
+     - The third-order loop at 80 dB-Hz on a 50 kHz/s ramp that steps to
+       20 kHz/s eight updates into the handover. The FLL dwell is the 32
+       updates that :doc:`tracking` requires. Lock, and from 299 updates
+       after the step (the handover's remainder and the time its slowest
+       pole needs to bring 200 kHz/s down to 100 Hz/s) every NCO rate of a
+       16-update window within 300 Hz/s of the carrier's, with no integrator
+       saturation.
    * - ``seq_ramp_limit``
      - A 200 kHz/s ramp that carries the tracked carrier past the edge of the
        wide search (span 0) and on to ``FMAX``, 400 Hz beyond it. The PLL
        locks before the edge and the NCO stays within the lock-in range past
        it. ``CLAMP_HIT`` and ``INTEGRATOR_SAT`` stay clear until the limit.
        Every NCO clamp follows the front end's clamp rule and loads
-       ``FMAX`` - 2^37 with a zero rate, and past the limit both flags are
-       set.
+       ``FMAX`` - 2^37 with a zero rate, the NCO never stands above
+       ``FMAX``, at least one clamp comes in PLL, and past the limit both
+       flags are set.
    * - ``seq_commit_update``
      - Live COMMITs in PLL after the handover, one on a loop-sample boundary
        and one in the clock of a loop update. The boundary leaves the new
@@ -241,11 +271,15 @@ Invariants
      - ``mbt_nco`` assertions, ``frontend`` ``phase_continuity`` and
        ``cic_retune``, ``top`` first tracking write after an owner change.
    * - AGC never changes a ratio
-     - ``gain_constant_in_set_a`` in ``mbt_agc``, ``meas`` ``agc_steps``.
+     - ``gain_constant_in_set_a`` in ``mbt_agc``, ``meas`` ``agc_steps``,
+       ``top`` ``agc_headroom`` (a sample-exact copy of channel 0 reads
+       0 dB and 0 degrees while the gain climbs).
    * - Every overflow saturates and raises its flag
      - ``sat_extreme_a`` in ``mbt_round_sat`` and the unit assertions,
        ``frontend`` ``cic_saturation``, ``decim`` ``sat_*``, ``track``
-       ``integrator_sat``, ``meas`` ``saturation``.
+       ``integrator_sat``, ``meas`` ``saturation``, ``top`` ``flags_chain``,
+       ``flags_agc``, ``seq_ramp_limit`` and ``seq_pll_holdover`` (each flag
+       read over APB).
 
 Planted faults
 --------------
