@@ -1057,6 +1057,7 @@ def write_verify_bound_stimulus(name, seed, out):
                                + [(_S["SEARCH"], _S["VERIFY"]), (_S["VERIFY"], _S["SEARCH"])]
                                * len(VERIFY_BOUND_TIMEOUTS)
                                + [(_S["SEARCH"], _S["IDLE"])])
+    write_expectations(out, expected)
 
 
 # Saturation flags at the top level
