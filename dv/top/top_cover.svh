@@ -66,8 +66,10 @@ cp_third_order_handover: cover property (@(posedge clk) disable iff (!rst_n)
     cover_state == 3'd4);
 cp_holdover_load: cover property (@(posedge clk) disable iff (!rst_n)
     !u_dut.u_holdover.status_o.loaded ##1 u_dut.u_holdover.status_o.loaded);
+// Transfers take three clocks, so only the first one can reach its access
+// phase within three clocks of the release
 cp_first_access_commit: cover property (@(posedge clk) disable iff (!rst_n)
-    $rose(rst_n) ##2 cover_commit);
+    $rose(rst_n) ##[1:3] cover_commit);
 cp_fifo_full: cover property (@(posedge clk) disable iff (!rst_n)
     u_dut.u_output.fifo_level_o > 8'd125);
 cp_record_drop: cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_output.record_drop_o);

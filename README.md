@@ -109,8 +109,9 @@ are in `doc/interface.rst`.
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 90% of lines and branches in every unit | every unit 95.5% or more; whole design 99.2% of lines and 98.0% of branches; 47 of 69 cover points hit (see known issues) | `make coverage` |
-| Planted faults killed or proved equivalent | 26 faults of seven units in CI: 23 killed, M40 and M45 proved equivalent, M32 killed by `ramp_fade` after the CI run named a test that missed it | `make mutants` |
+| 90% of lines and branches in every unit | every unit 95.9% of lines and 96.1% of branches or more; whole design 99.2% of lines and 98.0% of branches | `make coverage` |
+| Cover points of the verification plan | 54 of 55 hit in the full run; the COMMIT-as-first-access point missed by one clock in its own expression, and after its correction it is hit by `reset_first_commit` (see known issues) | `make coverage` |
+| Planted faults killed or proved equivalent | 31 faults of eight units in CI: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
 | Proofs | four proofs pass (the joined FIFO-and-stream proof to depth 18), and every harness's concurrent assertions pass in the simulator | `make formal` |
 | 600 MHz at the slow corner, whole design | worst setup slack -103.2 ps, total -2.11 ns, 263,035 cells, 49,250 um2, no latch (miss, see known issues) | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 7.3 ps setup (u_meas, WC) and 2.2 ps hold (u_decim, BC) | `make pnr` |
@@ -176,7 +177,7 @@ Timing and layout
 - The whole design misses 600 MHz at synthesis by -103.2 ps (total -2.11 ns, `make synth`): the holdover divider's trial subtraction (-101.6 ps) and the acquisition sweep plan's side offset (-103.2 ps) lead, after two attempts on each. The netlist timing uses ideal clocks and fan-out wire estimates before any repair, and every unit meets setup and hold at both corners after layout (`make pnr`).
 - Synthesis figures move by tens of picoseconds from run to run after unrelated edits, so the margins of the AGC detector cross product, the C/N0 pair add and the coherent sum's sign register (each met in the last run, missed by up to 37 ps in an earlier one) are not settled.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
-- The layouts are not all of one commit, because the RTL changed during the runs (`tools/README.rst` names each unit's commit); the last timing changes in the tracking, AGC, C/N0, divider and acquisition RTL have not been laid out.
+- The layouts are not all of one commit, because the RTL changed during the runs (`tools/README.rst` names each unit's commit); the last timing changes in the tracking, AGC, C/N0, divider and acquisition RTL have not been laid out. The sequencer and the NCO steering were laid out and proved equal again after their last fixes; `make synth` of the whole design has not been rerun since those fixes.
 - Smallest layout margins: setup 5.9 ps (u_agc, WC) and 7.3 ps (u_meas, WC), hold 3.0 ps (u_agc, BC).
 - The main-path test has not run at gate level: `main_lock_centre` takes about two hours on the netlist, so `make gl` runs `main_enable_abort`, which passed.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros.
@@ -185,19 +186,19 @@ Tests kept as known failures
 
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate.
 - `hump_edge` (`make test-acq`): the edge of a 58 dB-Hz noise hump 10 kHz wide passes verification 113 bins from the beacon, with the model agreeing; the window-to-noise test cannot tell a wide hump's edge from a line.
-- `seq_holdover` (`make test-top`): the held rate misses its 500 Hz/s limit, because the test's second-order loop with a lock dwell of 4 updates lets the loop transient reach the tracker; the specification now requires a dwell that covers the transient.
-- `seq_reacquire`, `seq_reacq_search` (`make test-top`): after a reacquired line verifies, FLL goes to HOLDOVER and back before PLL, where the model goes straight to PLL; not yet traced to the design or the model.
 
 Verification gaps
 
-- The control unit's planted faults are not in CI, because each one rebuilds the top bench and M25 and M26 need the 30-million-clock `seq_verify_timeout`, which would take CI past its time. Run by hand on copies, M25 and M26 are killed by `seq_verify_timeout`, M28 by `reg_slverr` and M29 by `reset_first_commit`; M30 survives and is waived as equivalent by reading the code (`dv/mutants/waivers.tsv`).
+- Planted fault M30 (the reset value of the acquisition cancel) survives every test and is waived on an argument from the code (`dv/mutants/waivers.tsv`), because an equivalence proof over the sequencer and the acquisition unit together did not close.
+- M25 and M26 are caught by the sequencer's own VERIFY-bound assertion in `seq_verify_bound` before the test reaches its own count of the VERIFY visit, so the test's check alone has not been shown to catch them.
+- The new sequencer and steering assertions (`new_line_not_held_a`, `pll_exit_counts_a`, `clamped_write_stops_a`) run in simulation only, because the proofs leave out the RTL's own assertions.
 - `make test-long` has not rerun the 1 MSPS phase-error runs at 50 and 60 dB-Hz, nor the 200,000,000-sample runs, with the new third-order design.
 - `stat40` and `stat40_1m` check only the hit count, not a bit-exact replay against the model.
 - The outcome of `hump` depends on the acquisition's decision timing: it is a statistical test on one seed.
 - A silent input gives every bin zero and a metric that passes the candidate threshold, so the sweep cycles through rejections instead of reporting no signal.
 - At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
-- `agc_headroom` allows several dB on the mean channel-0 power and crosspolar ratio, because a 1 ms record at 35 dB-Hz holds the carrier only 5 dB above the noise. Its noise comes from a looped file of 2^20 samples (1.75 ms), so the records see the same few noise lines near the carrier rather than independent noise, while the model's tolerances assume independent records.
-- Before the ADC player loaded each set from the file ahead of adding the carrier, every test with a carrier made by the ADC model ran without the file's noise and with the carrier 2.3 dB high (the player summed the tone from sample to sample). Of those tests only `agc_headroom` and `flags_agc` have run since the fix.
+- The top-level noise comes from a looped file of 2^20 samples (1.75 ms), so its spectrum is a set of lines 572 Hz apart. The loops and the records see the same few lines near the carrier rather than independent noise, so the top-level rate, phase and `agc_headroom` power checks, whose tolerances assume independent noise, do not really exercise their noise margins.
+- `seq_enable_holdover`, `seq_enable_reacquire`, `seq_drift_beyond` and `seq_low_search` still use a lock dwell of 4 updates, shorter than the holdover specification requires; they check transitions and the ENABLE rules, not the held rate.
 - `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
 - The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
@@ -206,13 +207,14 @@ Verification gaps
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
-- Line and branch coverage meets 90% in every unit (the whole design 99.2% of lines and 98.0% of branches, `make coverage`), but 13 cover points of the verification plan are listed in `dv/coverage_known.tsv` as not reached at the top level, each with its reason: the COMMIT races, the first-access COMMIT (run before its fix), a clamp in PLL, FLAGS reads of the clamp, integrator and holdover flags, and the transitions FLL to REACQUIRE or SEARCH, HOLDOVER to SEARCH, PLL to HOLDOVER and VERIFY to REACQUIRE. The saturation and AGC flag points were last counted in coverage runs of `flags_chain` and `flags_agc` alone, not in a full `make coverage`. The mixer and CIC comb flags cannot be set with legal settings and are assertions instead of cover points.
+- The coverage figures come from a CI run in which `seq_verify_bound` failed at its start, because a merge had dropped the line of the model that writes its expectations, and `cp_first_access_commit` was missed by its own expression. Both were corrected afterwards and checked in runs of those tests alone (the cover point in a coverage run of `reset_first_commit`, hit twice), not in a full `make coverage`.
 
 Design
 
 - Clearing ENABLE drops the measurement interval in progress, but records of later complete intervals still come in IDLE, because records do not depend on ENABLE.
-- The mixer saturation flag can never be raised, because the sine never reaches full scale; the flag and its assertion are kept.
+- The mixer saturation flag can never be raised, because the sine never reaches full scale, and the CIC comb flag cannot be raised with a legal pre-shift; both flags are kept, and top-level assertions check that neither rises.
+- A CIC pre-shift larger than the host formula gives is accepted by COMMIT, and the comb then wraps without raising its flag.
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
 - `mbt_holdover_tracker.sv` has 640 non-blank lines, a little over the split point, about 90 of them ports and declarations.
-- CI (`.ci/run`) took 53 minutes in a fresh clone, over the half-hour aim: the long top-level tests take 6 to 26 minutes each with line and branch counters on, and the planted faults rebuild their benches.
+- CI (`.ci/run`) took 47 minutes in a fresh clone on 8 cores, over the half-hour aim. The 44 top-level tests alone take about 15,500 core-seconds with line and branch counters on (the longest, `seq_reacq_search`, 24 minutes), and about a third of the top bench's simulation time goes to the exact-sum assertion of the 221 prefix adders, which stays on.
 - The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are now 60% of the chain's area.
