@@ -318,31 +318,31 @@ can differ. This is argued from the code and the fault is waived. An eqy
 proof over the sequencer and the acquisition unit together has not closed,
 for the reason given in the waiver.
 
-The control rows were run with ``run_mutants.py --only``, the per-fault runs
-of ``make mutants``, at most two at a time on a shared machine where each top-bench
-build took 9 to 28 minutes. The time is that of the whole run, build
-included:
+The table gives the control rows of the last ``make mutants`` in CI, where
+each faulty copy rebuilt the top bench through the compiler cache, and the
+wall time of each row, build included. In that run ``seq_verify_bound``
+failed at its start for a reason of its own (the model did not write its
+expectations), so M25 and M26 were run again with ``run_mutants.py --only``
+after the model was corrected, and those runs are shown:
 
 ======= =========================== ====================== ===================================== ==========
 Row     Fault                       Test                   Result                                Wall time
 ======= =========================== ====================== ===================================== ==========
-M25     VERIFY timeout ``>=`` to    ``seq_verify_bound``   killed, ``verify_bounded_a`` in       1,962 s
+M25     VERIFY timeout ``>=`` to    ``seq_verify_bound``   killed, ``verify_bounded_a`` in       422 s
         ``>``                                              ``mbt_sequencer``
-M26     VERIFY wait counted outside ``seq_verify_bound``   killed, ``verify_bounded_a``          2,181 s
+M26     VERIFY wait counted outside ``seq_verify_bound``   killed, ``verify_bounded_a``          499 s
         VERIFY
-M28     ``pslverr_q`` set to 1      ``reg_slverr``         killed, ``apb_quiet_outputs_a`` in    1,121 s
+M28     ``pslverr_q`` set to 1      ``reg_slverr``         killed, ``apb_quiet_outputs_a`` in    39 s
                                                            ``mbt_apb_regs``
-M29     commit-check reset value    ``reset_first_commit`` killed, the reset set's first COMMIT  567 s
+M29     commit-check reset value    ``reset_first_commit`` killed, the reset set's first COMMIT  34 s
                                                            refused
-M30     acquisition cancel reset    ``main_enable_abort``  survived, waived                      1,191 s
+M30     acquisition cancel reset    ``main_enable_abort``  survived, waived                      84 s
         value
 ======= =========================== ====================== ===================================== ==========
 
 M25 and M26 trip the sequencer's own VERIFY bound before the test reaches its
-sample count. With the design unchanged, ``seq_verify_bound`` takes 137 s.
-On an idle machine a top-bench build takes 3 to 4 minutes, so we expect the five
-control rows to add about 22 minutes of jobs, some 6 minutes of
-``make mutants`` with four at a time.
+sample count. With the design unchanged, ``seq_verify_bound`` takes about two
+minutes without coverage.
 
 Coverage
 --------
