@@ -114,7 +114,7 @@ are in `doc/interface.rst`.
 | Planted faults killed or proved equivalent | 31 faults of eight units in CI: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
 | Proofs | four proofs pass (the joined FIFO-and-stream proof to depth 18), and every harness's concurrent assertions pass in the simulator | `make formal` |
 | 600 MHz at the slow corner, whole design | worst setup slack -103.2 ps, total -2.11 ns, 263,035 cells, 49,250 um2, no latch (miss, see known issues) | `make synth` |
-| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 7.3 ps setup (u_meas, WC) and 2.2 ps hold (u_decim, BC) | `make pnr` |
+| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 5.9 ps setup (u_agc, WC) and 3.0 ps hold (u_agc, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
