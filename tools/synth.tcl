@@ -153,7 +153,8 @@ report_estimate > $prefix.estimate.rpt
 report_checks -path_count 10 > $prefix.paths.rpt
 report_checks -path_count 100 -format end > $prefix.ends.rpt
 report_checks -path_count 10 -from [all_registers -clock_pins] > $prefix.internal.rpt
-report_checks -path_count 100 -from [all_registers -clock_pins] -format end > $prefix.internal_ends.rpt
+# Enough register endpoints to list every one inside the 40 ps margin
+report_checks -path_count 3000 -from [all_registers -clock_pins] -format end > $prefix.internal_ends.rpt
 report_cell_usage > $prefix.cells.rpt
 report_memories > $prefix.memories.rpt
 write_netlist $prefix.v
@@ -267,6 +268,21 @@ proc list_ends {title path} {
 
 list_ends "Ten worst endpoints (paths in $top.paths.rpt)" $prefix.ends.rpt
 list_ends "Ten worst endpoints between registers (paths in $top.internal.rpt)" $prefix.internal_ends.rpt
+
+# Register endpoints inside the margin that the design keeps against
+# run-to-run scatter
+set margin_ps 40.0
+set inside 0
+foreach line [regexp -all -inline -line {^Endpoint .*$} [read_text $prefix.internal_ends.rpt]] {
+  if {![regexp {, slack (-?[0-9.]+),} $line -> slack]} {
+    missing "the endpoint line '$line'"
+  }
+  if {$slack < $margin_ps} {
+    incr inside
+  }
+}
+say [format "Register endpoints under %.0f ps of slack: %d" $margin_ps $inside]
+say ""
 
 # RAM macros
 # An array over the memory limit that did not become a macro stops the run
