@@ -270,6 +270,8 @@ package mbt_pkg;
   localparam int unsigned FFT_POINTS = 1024;
   localparam int unsigned BIN_W = 10;
   localparam int unsigned OFFSET_W = 20;
+  localparam int unsigned LINE_RATIO_W = 16;
+  localparam int unsigned ACQ_GUARD_W = 2;
 
   typedef enum logic [2:0] {
     ACQ_EV_NONE           = 3'd0,
@@ -318,6 +320,9 @@ package mbt_pkg;
     logic [7:0]       excl_sweeps;
     logic [7:0]       narrow_steps;    // steps each side in REACQUIRE
     logic [7:0]       sideband_steps;  // steps searched each side of a verified line, 0 off
+    logic [LINE_RATIO_W-1:0] line_ratio;  // window over guard power, unsigned 8.8
+    logic [ACQ_GUARD_W-1:0]  guard_gap;   // bins between the window and its guard bins
+    logic [ACQ_GUARD_W-1:0]  guard_bins;  // guard bins on each side, 0 turns the line test off
   } acq_cfg_t;
 
   // ---------------------------------------------------------------------------

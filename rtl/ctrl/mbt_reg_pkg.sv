@@ -59,6 +59,7 @@ package mbt_reg_pkg;
   localparam logic [11:0] ADDR_ACQ_BAND = 12'h1B0;
   localparam logic [11:0] ADDR_ACQ_SETTLE = 12'h1B4;
   localparam logic [11:0] ADDR_ACQ_THRESH = 12'h1B8;
+  localparam logic [11:0] ADDR_ACQ_LINE = 12'h1BC;
   localparam logic [11:0] ADDR_CN0_CFG = 12'h1C0;
   localparam logic [11:0] ADDR_HOLD_THRESH = 12'h1C4;
   localparam logic [11:0] ADDR_HOLD_QUALIFY = 12'h1C8;
