@@ -271,6 +271,12 @@ The sequencer drives three signals of the holdover unit:
        recovery count. Only C/N0 intervals spent wholly under it can correct
        the estimates, so the FLL pull-in and the handover never reach them.
 
+COMMIT refuses a ``LOCK_DWELL`` shorter than about four time constants of the
+PLL's slowest mode, as the ``LOCK_DWELL`` check of :doc:`interface` computes
+them from the PLL coefficients, so ``locked`` never rises while the loop is
+still settling from the handover. The check lets any dwell through while
+``FLL_CONV_THRESH`` is 0, because the sequencer then never reaches PLL.
+
 Recovery budget and bounds
 --------------------------
 

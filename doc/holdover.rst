@@ -563,9 +563,15 @@ intervals after the dwell can add up to about ``beta D / Ti`` to the held
 rate, which is 300 Hz/s for D = 10 Hz at Ti = 1.024 ms and beta = 1/32. The
 held rate comes from the loop only with the third-order loop, so the dwell
 is sized from that loop's slowest mode, and four of its time constants are
-enough. For example, the 10 Hz third-order loop has a slowest time constant
-of 128 ms and needs about 0.51 s, which is 8,000 updates of 64 us. The dwell
-counts from the end of the handover, so it need not cover the handover too.
+enough. COMMIT refuses a shorter dwell: the ``LOCK_DWELL`` check of
+:doc:`interface` bounds it from below by ``PLL_C2`` or ``PLL_C3``, the loop
+order and the update period, and its bound is at least four slowest time
+constants of the design procedure's loops in either order. For example, the
+10 Hz third-order loop has a slowest time constant of about 128 ms, so four
+of them are about 0.51 s or 8,000 updates of 64 us, and the check asks for at
+least 16,384 updates, because its rounding to leading ones costs a factor
+of two here. The dwell counts from the end of the handover, so it need not cover the handover
+too.
 
 Example at 1 MSPS with 1.024 ms intervals (I = 10), alpha = 1/4,
 beta = 1/32, a 10 Hz third-order loop at 70 dB-Hz: the phase noise is

@@ -239,8 +239,10 @@ Commit checks
 A COMMIT is legal when every check below passes on the shadow set. The
 register ``SHADOW_CHECK`` shows the result of each check on the current
 shadow set, so the host can read why a COMMIT would be refused. Here R is
-``CIC_RATIO``, H is ``HB_COUNT``, D is ``FIR_DECIM`` and M is
-``WINDOW_HALF``.
+``CIC_RATIO``, H is ``HB_COUNT``, D is ``FIR_DECIM``, M is ``WINDOW_HALF``
+and N is R x 2^(H+1) x D, the ADC samples per loop sample. lg(x) is the
+position of the leading one of a positive integer, the largest e with
+2^e <= x (lg(600) is 9).
 
 .. list-table::
    :header-rows: 1
@@ -260,42 +262,133 @@ shadow set, so the host can read why a COMMIT would be refused. Here R is
      - H <= 6
    * - 3
      - ``LOOP_RATE``
-     - 600 <= R x 2 x 2^H x D <= 120,000, so that the loop rate
-       600 MHz / (R x 2 x 2^H x D) lies between 5 kSPS and 1 MSPS
+     - 600 <= N <= 120,000, so that the loop rate 600 MHz / N lies between
+       5 kSPS and 1 MSPS
    * - 4
      - ``BAND``
-     - K >= 1, ``STEP_BINS`` <= K, ``INBAND_LO`` >= M and
-       ``INBAND_HI`` + M <= 1023, where
-       K = ``INBAND_HI`` - ``INBAND_LO`` - 2M
+     - K >= 1, ``STEP_BINS`` <= K, ``INBAND_LO`` >= M + G and
+       ``INBAND_HI`` + M + G <= 1023, where
+       K = ``INBAND_HI`` - ``INBAND_LO`` - 2M, and G is
+       ``GUARD_GAP`` + ``GUARD_BINS`` when ``GUARD_BINS`` is not zero and 0
+       when it is
    * - 5
      - ``LIMITS``
      - ``FMIN`` < ``FMAX``, as signed 64-bit numbers
    * - 6
      - ``OUTPUT_RATE``
-     - 600,000 <= N x R x 2 x 2^H x D <= 600,000,000, where N is
-       ``DUMP_LENGTH`` (0 counts as 1), so that the record rate
-       (loop rate / N) lies between 1 Hz and 1 kHz
+     - 600,000 <= P x N <= 600,000,000, where P is ``DUMP_LENGTH`` (0
+       counts as 1), so that the record rate (loop rate / P) lies between
+       1 Hz and 1 kHz
    * - 7
      - ``HOLDOVER``
      - ``LOSS_THRESH`` < ``RECOVERY_THRESH`` (signed), ``LOSS_COUNT``,
        ``RECOVERY_COUNT``, ``ALPHA_SHIFT`` and ``BETA_SHIFT`` are not zero,
-       and R x 2 x 2^H x D x 2^I < 2^32, where I is ``INTERVAL_LOG2``
-       as the C/N0 estimator limits it (between min(``SUB_LOG2``, 10) + 1
-       and 24)
+       and N x 2^I < 2^32, where I is ``INTERVAL_LOG2`` as the C/N0
+       estimator limits it (between min(``SUB_LOG2``, 10) + 1 and 24)
+   * - 8
+     - ``CIC_SHIFT``
+     - 2^S x R^5 <= 2^50, where S is ``CIC_SHIFT``
+   * - 9
+     - ``LOCK_DWELL``
+     - ``FLL_CONV_THRESH`` is 0, or else the mantissa m of the PLL
+       coefficient named below is positive, ``LOCK_DWELL`` is not zero, and
+       with W = lg(``LOCK_DWELL``), k = ``PLL_SUM_LOG2`` and s the
+       coefficient's shift:
 
-K is the in-band width (``INBAND_HI`` - ``INBAND_LO`` + 1 bins) minus the
-signal window (2M + 1 bins), so the band check says that the sweep step is no
-larger than that and that the window fits inside the spectrum at both band
-edges. For example, with in-band bins 256 to 767 and M = 1, K is 509 and
-``STEP_BINS`` may be 0 to 509. ``BIN_FREQ`` is not checked against R, H and
-D. The host writes round(2^38 / (R x 2 x 2^H x D)), for example 458,129,845
-(1B4E81B5) for the reset set at 1 MSPS.
+       * second order (``PLL_THIRD_ORDER`` = 0), ``PLL_C2``:
+         2W + lg(m) + lg(N) + k - s >= 29
+       * third order, ``PLL_C3``:
+         3W + lg(m) + 2 lg(N) + 2k - s >= 48
+   * - 10
+     - ``FLL_DWELL``
+     - ``FLL_CONV_THRESH`` is 0, or ``FLL_CONV_DWELL`` >= 2^(F+1), where F
+       is ``FLL_AVG_SHIFT``
 
-The last condition keeps the ADC samples of a C/N0 interval within the 32
-bits that the holdover unit's rate conversion uses. For example, at 1 MSPS
-(600 ADC samples per loop sample) I may be at most 22, and at 5 kSPS
-(120,000) at most 15. ``OUTPUT_RATE`` at 1 MSPS allows ``DUMP_LENGTH`` from
-1,000 (1 kHz) to 1,000,000 (1 Hz).
+The reset set passes every check.
+
+Band
+   K is the in-band width (``INBAND_HI`` - ``INBAND_LO`` + 1 bins) minus the
+   signal window (2M + 1 bins), so the band check says that the sweep step is
+   no larger than that and that the window fits inside the spectrum at both
+   band edges. When the line test is on (``GUARD_BINS`` > 0), the guard bins
+   of a window at either band edge must fit too. For example, with in-band
+   bins 256 to 767 and M = 1, K is 509 and ``STEP_BINS`` may be 0 to 509.
+   With ``GUARD_GAP`` = 1 and ``GUARD_BINS`` = 2 as well, G is 3, so
+   ``INBAND_LO`` must be at least 4 and ``INBAND_HI`` at most 1019.
+
+Output rate and holdover
+   The last condition of ``HOLDOVER`` keeps the ADC samples of a C/N0
+   interval within the 32 bits that the holdover unit's rate conversion uses.
+   For example, at 1 MSPS (N = 600) I may be at most 22, and at 5 kSPS
+   (N = 120,000) at most 15. ``OUTPUT_RATE`` at 1 MSPS allows
+   ``DUMP_LENGTH`` from 1,000 (1 kHz) to 1,000,000 (1 Hz).
+
+CIC pre-shift
+   The mixer output is below 2^17 in magnitude and the CIC's DC gain is R^5,
+   so the comb output after the pre-shift stays below 2^(17+S) x R^5. The
+   last comb keeps bits 67:41 of the 68-bit frame (see :doc:`frontend`), which
+   holds that without wrapping exactly when 2^S x R^5 <= 2^50. The largest
+   legal shift for each R is therefore the one that the host formula gives
+   (30 at R = 16, 18 at R = 75, 16 at R = 100, 0 at R = 1000). Every smaller
+   shift is legal as well. It lowers the CIC output by 2^(Smax - S), which
+   ``CIC_GAIN`` (below 2) cannot make up, so the lane samples are that much
+   smaller and lose as many bits of resolution, but they are exact.
+
+Lock dwell
+   :doc:`holdover` needs the dwell to cover about four time constants of the
+   slowest mode of the PLL in use. For the loops of the design procedure in
+   :doc:`tracking` that time constant is sqrt(2) / (wn T) updates in both
+   orders, and the realized discrete loops stay at or below it over the
+   whole Bn T range of that page. The coefficient registers give wn T
+   without the clock rate, because T is N x 2^k ADC samples:
+
+   .. code-block:: text
+
+      second order:  (wn T)^2 = c2 T   = m x N   x 2^(k - s - 24)
+      third order:   (wn T)^3 = c3 T^2 = m x N^2 x 2^(2k - s - 40)
+
+   Replacing m, N and ``LOCK_DWELL`` by their leading ones can only make
+   each side smaller, so a set that passes has a dwell of at least
+   2^2.5 / (wn T) = 5.66 / (wn T) updates in the second order and
+   2^(8/3) / (wn T) = 6.35 / (wn T) in the third, four time constants or
+   more. The rounding costs up to a factor of about three, and the shortest
+   legal dwell is always a power of two. For example, the main-path settings
+   of :doc:`tracking` (``PLL_C2`` = 0x453BC55B, so m = 18,149,141 and
+   s = 27, with N = 600 and k = 10) need 2W >= 13, so ``LOCK_DWELL`` must be
+   at least 128 updates, where four time constants of the realized loop are
+   76 updates. A 10 Hz third-order loop at 64 us updates (N = 600, k = 6,
+   ``PLL_C3`` = 0x5391A2AE, m = 21,907,082, s = 46) needs 3W >= 40, so at
+   least 16,384 updates. A loop so narrow for its T that no 16-bit dwell
+   passes is refused whatever the dwell. The check takes the coefficients
+   as the procedure makes them, with a damping of 0.7071. A loop of lower
+   damping or of another prototype has a slower mode than its c2 or c3 shows,
+   and the host must then size the dwell itself. A zero or negative mantissa
+   is never a stable loop of the procedure and fails the check.
+
+FLL dwell
+   ``FLL_DWELL`` is rule 5 of the FLL settings in :doc:`tracking`, two time
+   constants of the convergence average. An ``FLL_AVG_SHIFT`` of 15 can
+   never pass, because the dwell is 16 bits wide.
+
+Convergence off
+   With ``FLL_CONV_THRESH`` at 0 the FLL's convergence test never passes, so
+   the sequencer never enters PLL and neither dwell has any effect. Both
+   dwell checks then pass, which is what lets the reset set (all tracking
+   fields zero) commit.
+
+Values that are not checked
+   ``BIN_FREQ`` is not checked against R, H and D. The acquisition unit uses
+   it as written, so a value other than round(2^38 / N), for example
+   458,129,845 (1B4E81B5) for the reset set at 1 MSPS, moves every sweep
+   step, retune and reported frequency (``ACQ_FREQ``, ``ACQ_OFFSET``) by the
+   ratio of the two values, and a verified line is then looked for at the
+   wrong frequency. ``HANDOVER_UPDATES`` is legal up to 65,535: the handover
+   count stops at 65,535, which meets h >= 65,535, so the largest value gives
+   a handover of 65,535 PLL updates (67 s at 1 ms updates) before
+   ``HANDOVER_DONE`` rises and the lock dwell starts. The order of
+   ``UNLOCK_THRESH`` and ``LOCK_THRESH``, of ``GAIN_INIT`` and ``GAIN_MAX``,
+   and ``BW_DB`` against the loop rate and ``SUB_LOG2`` are not checked, and
+   the units use these fields as written.
 
 The checks run as a pipeline of three clocks that starts in the access clock
 of each shadow write, so their result is ready in the third clock after it.
@@ -303,8 +396,12 @@ Access clocks are at least three clocks apart, so the host never sees the
 latency. A COMMIT or a read of ``SHADOW_CHECK`` reflects every write whose
 access clock came before its own, including a write in the transfer just
 before. The ``OUTPUT_RATE`` product takes all three clocks: R x D in the
-first, the partial products with N kept in carry-save form in the second, and
-the two bound compares in the third.
+first, the partial products with P kept in carry-save form in the second, and
+the two bound compares in the third. ``CIC_SHIFT`` looks up the largest R for
+S in a constant table in the second clock and compares in the third.
+``LOCK_DWELL`` takes the leading ones of m and ``LOCK_DWELL`` in the second
+clock and adds lg(N), which comes from the R x D of the ``OUTPUT_RATE``
+product, in the third.
 
 Register map
 ------------
@@ -430,7 +527,7 @@ Summary
      - ``AGC_*``
      - RW
      - AGC settings
-   * - 0x1A0 to 0x1B8
+   * - 0x1A0 to 0x1BC
      - ``ACQ_*``
      - RW
      - Acquisition settings
@@ -673,7 +770,7 @@ Before the first such read after reset the captured values are zero.
      - Sweep count reported with the last event
    * - 0x040
      - ``SHADOW_CHECK``
-     - 7:0
+     - 10:0
      - ``FAIL``
      - 0
      - One bit per commit check that the shadow set fails now, numbered as
@@ -858,7 +955,8 @@ chain and the AGC deliver.
        frequency to a limit
    * - 10
      - ``COMMIT_REFUSED``
-     - A COMMIT was refused
+     - A COMMIT was refused because the shadow set failed at least one of
+       the 11 commit checks
    * - 11
      - ``INTEGRATOR_SAT``
      - A tracking loop integrator saturated
@@ -911,7 +1009,8 @@ those of the formulas there for R = 75.
      - ``CIC_SHIFT``
      - 12
      - restart
-     - Left shift of the mixer output
+     - Left shift of the mixer output, at most the value of the host
+       formula (``CIC_SHIFT`` check)
    * - 0x104
      - ``FE_CIC_GAIN``
      - 17:0
@@ -1094,7 +1193,9 @@ fields (600 for the reset set).
      - 31:16
      - ``FLL_CONV_DWELL``
      - 0
-     - Consecutive passing FLL updates for convergence
+     - Consecutive passing FLL updates for convergence, at least
+       2^(``FLL_AVG_SHIFT`` + 1) while ``FLL_CONV_THRESH`` is not zero
+       (``FLL_DWELL`` check)
    * - 0x160
      - ``TRK_LOCK``
      - 15:0
@@ -1250,6 +1351,32 @@ Field formats are in :doc:`acquisition`. Every field here is restart class.
      - ``VERIFY_THRESH``
      - 0000
      - Verification threshold, log2 Q8.8
+   * - 0x1BC
+     - ``ACQ_LINE``
+     - 15:0
+     - ``LINE_RATIO``
+     - 0000
+     - Line test ratio, unsigned 8.8
+   * -
+     -
+     - 17:16
+     - ``GUARD_GAP``
+     - 0
+     - Bins between the peak window and its guard bins
+   * -
+     -
+     - 21:20
+     - ``GUARD_BINS``
+     - 0
+     - Guard bins on each side, 0 turns the line test off
+
+A peak window of 2M + 1 bins passes the line test when ``GUARD_BINS`` is 0,
+or when its power sum is strictly greater than ``LINE_RATIO`` / 256 times
+the power sum of its guard bins. These are the ``GUARD_BINS`` bins on each
+side that start ``GUARD_GAP`` bins past the window's edge, so with the window
+at bins p - M to p + M the upper guard bins are p + M + ``GUARD_GAP`` + 1 to
+p + M + ``GUARD_GAP`` + ``GUARD_BINS``. The ``BAND`` check keeps them inside
+the spectrum. :doc:`acquisition` gives the details.
 
 C/N0 and holdover
 ~~~~~~~~~~~~~~~~~
@@ -1509,7 +1636,8 @@ Every field here is live class. The units of the waits are described in
      - 0400
      - Lock time, counted from the end of the handover, that clears the
        recovery budget and after which C/N0 intervals can correct the
-       holdover estimates, tracking updates
+       holdover estimates, tracking updates. Bounded below by the PLL
+       coefficients (``LOCK_DWELL`` check).
    * - 0x1F4
      - ``SEQ_RECOVERY``
      - 7:0
