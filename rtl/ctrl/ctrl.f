@@ -1,3 +1,4 @@
+mbt_ctrl_tables_pkg.sv
 mbt_reg_pkg.sv
 mbt_commit_check.sv
 mbt_reg_config.sv

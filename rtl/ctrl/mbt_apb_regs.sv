@@ -75,7 +75,7 @@ module mbt_apb_regs
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned CHECKS = 8;
+  localparam int unsigned CHECKS = COMMIT_CHECKS;
   localparam int unsigned FLAG_W = 18;
   localparam logic [11:0] COEF_BASE = 12'h200;
 
@@ -362,6 +362,11 @@ module mbt_apb_regs
           read_word[31:24] = acq_shadow_q.sideband_steps;
         end
         ADDR_ACQ_THRESH: read_word = {acq_shadow_q.verify_thresh, acq_shadow_q.cand_thresh};
+        ADDR_ACQ_LINE: begin
+          read_word[LINE_RATIO_W-1:0] = acq_shadow_q.line_ratio;
+          read_word[17:16]            = acq_shadow_q.guard_gap;
+          read_word[21:20]            = acq_shadow_q.guard_bins;
+        end
         ADDR_CN0_CFG: begin
           read_word[3:0]   = cn0_shadow_q.sub_log2;
           read_word[12:8]  = cn0_shadow_q.interval_log2;

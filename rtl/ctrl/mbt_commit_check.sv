@@ -3,6 +3,8 @@
 // shadow values and keeps the product in carry-save form up to the compares.
 module mbt_commit_check
   import mbt_pkg::*;
+  import mbt_reg_pkg::*;
+  import mbt_ctrl_tables_pkg::*;
 #(
     // Reset shadow set, so the deeper stages agree with it from the release
     parameter int unsigned RESET_RATIO_DECIM = 75,
@@ -19,6 +21,9 @@ module mbt_commit_check
     input logic  [      BIN_W-1:0] inband_lo_i,
     input logic  [      BIN_W-1:0] inband_hi_i,
     input logic  [            1:0] window_half_i,
+    input logic  [ACQ_GUARD_W-1:0] guard_gap_i,
+    input logic  [ACQ_GUARD_W-1:0] guard_bins_i,
+    input logic  [CIC_SHIFT_W-1:0] cic_shift_i,
     input freq_t                   limit_lo_i,
     input freq_t                   limit_hi_i,
 
@@ -38,7 +43,17 @@ module mbt_commit_check
     input logic    [                    3:0] alpha_shift_i,
     input logic    [                    3:0] beta_shift_i,
 
-    output logic [7:0] fail_o
+    // Tracking and lock dwell
+    input loop_coef_t pll_c2_i,
+    input loop_coef_t pll_c3_i,
+    input logic pll_third_order_i,
+    input logic [SUM_LOG2_W-1:0] pll_sum_log2_i,
+    input logic [15:0] lock_dwell_i,
+    input logic [15:0] fll_conv_thresh_i,
+    input logic [15:0] fll_conv_dwell_i,
+    input logic [3:0] fll_avg_shift_i,
+
+    output logic [COMMIT_CHECKS-1:0] fail_o
 );
 
   `include "mbt_assert.svh"
@@ -65,6 +80,7 @@ module mbt_commit_check
 
   logic signed [       BAND_W-1:0] band_margin;
   logic        [       BAND_W-1:0] window_bins;
+  logic        [              3:0] edge_bins;
 
   assign window_bins = BAND_W'({window_half_i, 1'b0});
   assign band_margin = $signed(
@@ -74,6 +90,10 @@ module mbt_commit_check
   ) - $signed(
       window_bins
   );
+
+  // A window at the band edge needs room for its guard bins too
+  assign edge_bins = (guard_bins_i == '0) ? 4'(window_half_i) :
+      4'(window_half_i) + 4'(guard_gap_i) + 4'(guard_bins_i);
 
   // The reset set passes every check, so the first stage resets to passing
   // values. Without them a COMMIT as the first access after reset would read
@@ -100,13 +120,95 @@ module mbt_commit_check
       hb_count_q <= hb_count_i;
       band_margin_q <= band_margin;
       step_bins_q <= step_bins_i;
-      band_edges_ok_q <= {1'b0, inband_lo_i} >= (BIN_W + 1)'(window_half_i)
-          && {1'b0, inband_hi_i} + (BIN_W + 1)'(window_half_i) <= LAST_BIN;
+      band_edges_ok_q <= {1'b0, inband_lo_i} >= (BIN_W + 1)'(edge_bins)
+          && {1'b0, inband_hi_i} + (BIN_W + 1)'(edge_bins) <= LAST_BIN;
 
       // Limits compared as two 32-bit halves
       upper_lt_q <= $signed(limit_lo_i[63:32]) < $signed(limit_hi_i[63:32]);
       upper_eq_q <= limit_lo_i[63:32] == limit_hi_i[63:32];
       lower_lt_q <= limit_lo_i[31:0] < limit_hi_i[31:0];
+    end
+  end
+
+  // CIC pre-shift, R <= largest R for the shift, looked up here and compared
+  // in stage 2
+  logic [CIC_RATIO_W-1:0] cic_ratio_q;
+  logic [CIC_RATIO_LIMIT_W-1:0] cic_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cic_ratio_q <= '0;
+      cic_limit_q <= '1;
+    end else begin
+      cic_ratio_q <= cic_ratio_i;
+      cic_limit_q <= CIC_RATIO_LIMIT[cic_shift_i];
+    end
+  end
+
+  // Lock dwell against the PLL's slowest mode. Stage 1 sums every term but
+  // lg(N), which needs R x D and arrives with stage 2.
+  localparam int unsigned DWELL_SUM_W = 9;
+  localparam int unsigned MANTISSA_W = 26;
+  localparam int signed SECOND_ORDER_BOUND = 29;
+  localparam int signed THIRD_ORDER_BOUND = 48;
+
+  function automatic logic [4:0] leading_one(logic [MANTISSA_W-2:0] value);
+    logic [4:0] position;
+    position = '0;
+    for (int i = 0; i < MANTISSA_W - 1; i++) begin
+      if (value[i]) begin
+        position = 5'(i);
+      end
+    end
+    return position;
+  endfunction
+
+  typedef logic signed [DWELL_SUM_W-1:0] dwell_sum_t;
+
+  loop_coef_t                   coef;
+  logic signed [MANTISSA_W-1:0] mantissa;
+  logic        [           4:0] mantissa_lead;
+  logic        [           4:0] dwell_lead;
+  dwell_sum_t                   dwell_partial;
+  dwell_sum_t                   dwell_partial_q;
+  logic                         dwell_third_q;
+  logic                         dwell_fields_ok_q;
+  logic                         dwell_off_q;
+  logic                         fll_dwell_ok_q;
+
+  assign coef = pll_third_order_i ? pll_c3_i : pll_c2_i;
+  assign mantissa = coef[31:6];
+  assign mantissa_lead = leading_one(coef[30:6]);
+  assign dwell_lead = leading_one({9'd0, lock_dwell_i});
+
+  always_comb begin
+    if (pll_third_order_i) begin
+      dwell_partial = dwell_sum_t'(3 * dwell_lead) + dwell_sum_t'(mantissa_lead) +
+          dwell_sum_t'(2 * pll_sum_log2_i) - dwell_sum_t'(coef[5:0]) -
+          dwell_sum_t'(THIRD_ORDER_BOUND);
+    end else begin
+      dwell_partial = dwell_sum_t'(2 * dwell_lead) + dwell_sum_t'(mantissa_lead) +
+          dwell_sum_t'(pll_sum_log2_i) - dwell_sum_t'(coef[5:0]) -
+          dwell_sum_t'(SECOND_ORDER_BOUND);
+    end
+  end
+
+  // With no convergence threshold the PLL is never entered, which is also
+  // the reset set, so both dwell checks start passing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dwell_partial_q   <= '0;
+      dwell_third_q     <= 1'b0;
+      dwell_fields_ok_q <= 1'b0;
+      dwell_off_q       <= 1'b1;
+      fll_dwell_ok_q    <= 1'b1;
+    end else begin
+      dwell_partial_q <= dwell_partial;
+      dwell_third_q <= pll_third_order_i;
+      dwell_fields_ok_q <= mantissa > 0 && lock_dwell_i != '0;
+      dwell_off_q <= fll_conv_thresh_i == '0;
+      fll_dwell_ok_q    <= fll_conv_thresh_i == '0 ||
+          (17'(fll_conv_dwell_i) >> (5'(fll_avg_shift_i) + 5'd1)) != '0;
     end
   end
 
@@ -292,9 +394,13 @@ module mbt_commit_check
   );
   assign holdover_ok = holdover_fields_ok_q && (7'(rd_bits_q) + 7'(ts_shift_q) <= 7'(TS_BITS));
 
-  logic rate_ok;
-  logic band_ok;
-  logic limits_ok;
+  logic             rate_ok;
+  logic             band_ok;
+  logic             limits_ok;
+  logic             cic_shift_ok;
+  logic             lock_dwell_ok;
+  logic       [4:0] loop_decim_lead;
+  dwell_sum_t       dwell_total;
 
   assign span = SPAN_W'(ratio_decim_q) << ({1'b0, hb_count_q} + (HB_COUNT_W + 1)'(1));
   assign rate_ok = span >= SPAN_MIN && span <= SPAN_MAX;
@@ -302,13 +408,30 @@ module mbt_commit_check
       {2'b00, step_bins_q}
   ) <= band_margin_q;
   assign limits_ok = upper_lt_q || (upper_eq_q && lower_lt_q);
+  assign cic_shift_ok = CIC_RATIO_LIMIT_W'(cic_ratio_q) <= cic_limit_q;
+
+  // lg(N) = lg(R x D) + H + 1, and rd_bits_q is already lg(R x D) + 1
+  assign loop_decim_lead = 5'(rd_bits_q) + 5'(hb_count_q);
+  assign dwell_total = dwell_partial_q + (dwell_third_q ? dwell_sum_t'({loop_decim_lead, 1'b0}) :
+      dwell_sum_t'(loop_decim_lead));
+  assign lock_dwell_ok = dwell_off_q || (dwell_fields_ok_q && dwell_total >= 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_o <= '0;
     end else begin
       fail_o <= ~{
-        holdover_ok, output_rate_ok, limits_ok, band_ok, rate_ok, hb_ok_q, decim_ok_q, ratio_ok_q
+        fll_dwell_ok_q,
+        lock_dwell_ok,
+        cic_shift_ok,
+        holdover_ok,
+        output_rate_ok,
+        limits_ok,
+        band_ok,
+        rate_ok,
+        hb_ok_q,
+        decim_ok_q,
+        ratio_ok_q
       };
     end
   end

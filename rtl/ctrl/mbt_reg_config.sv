@@ -23,20 +23,20 @@ module mbt_reg_config
     input seq_state_e seq_state_i,
 
     // Shadow set for readback
-    output frontend_cfg_t                fe_shadow_o,
-    output decim_cfg_t                   dec_shadow_o,
-    output track_cfg_t                   trk_shadow_o,
-    output agc_cfg_t                     agc_shadow_o,
-    output acq_cfg_t                     acq_shadow_o,
-    output seq_cfg_t                     seq_shadow_o,
-    output cn0_cfg_t                     cn0_shadow_o,
-    output holdover_cfg_t                hold_shadow_o,
-    output logic          [CHANNELS-1:0] active_shadow_o,
-    output logic          [  DUMP_W-1:0] dump_shadow_o,
-    output logic          [         7:0] check_fail_o,
-    output logic                         commit_ok_o,
-    output logic                         commit_refused_o,
-    output logic                         pending_o,
+    output frontend_cfg_t                     fe_shadow_o,
+    output decim_cfg_t                        dec_shadow_o,
+    output track_cfg_t                        trk_shadow_o,
+    output agc_cfg_t                          agc_shadow_o,
+    output acq_cfg_t                          acq_shadow_o,
+    output seq_cfg_t                          seq_shadow_o,
+    output cn0_cfg_t                          cn0_shadow_o,
+    output holdover_cfg_t                     hold_shadow_o,
+    output logic          [     CHANNELS-1:0] active_shadow_o,
+    output logic          [       DUMP_W-1:0] dump_shadow_o,
+    output logic          [COMMIT_CHECKS-1:0] check_fail_o,
+    output logic                              commit_ok_o,
+    output logic                              commit_refused_o,
+    output logic                              pending_o,
 
     // Active set
     output frontend_cfg_t frontend_cfg_o,
@@ -53,7 +53,6 @@ module mbt_reg_config
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned CHECKS = 8;
   localparam int unsigned LOOP_DECIM_W = 20;
 
   // Reset values of the configuration
@@ -184,7 +183,7 @@ module mbt_reg_config
   logic apply_live;
   logic restart_dirty_q;
   logic restart_hit;
-  logic [CHECKS-1:0] check_fail_q;
+  logic [COMMIT_CHECKS-1:0] check_fail_q;
   logic commit_ok;
   logic commit_refused;
   logic restart_commit;
@@ -299,6 +298,11 @@ module mbt_reg_config
           acq_shadow_d.cand_thresh   = write_word[15:0];
           acq_shadow_d.verify_thresh = write_word[31:16];
         end
+        ADDR_ACQ_LINE: begin
+          acq_shadow_d.line_ratio = write_word[LINE_RATIO_W-1:0];
+          acq_shadow_d.guard_gap  = write_word[17:16];
+          acq_shadow_d.guard_bins = write_word[21:20];
+        end
         ADDR_SEQ_NOMINAL_LO:   seq_shadow_d.nominal[31:0] = write_word;
         ADDR_SEQ_NOMINAL_HI:   seq_shadow_d.nominal[63:32] = write_word;
         ADDR_SEQ_NOMINAL_RATE: seq_shadow_d.nominal_rate = write_word;
@@ -384,6 +388,9 @@ module mbt_reg_config
       .inband_lo_i       (acq_shadow_q.inband_lo),
       .inband_hi_i       (acq_shadow_q.inband_hi),
       .window_half_i     (acq_shadow_q.window_half),
+      .guard_gap_i       (acq_shadow_q.guard_gap),
+      .guard_bins_i      (acq_shadow_q.guard_bins),
+      .cic_shift_i       (fe_shadow_q.cic_shift),
       .limit_lo_i        (fe_shadow_q.limit_lo),
       .limit_hi_i        (fe_shadow_q.limit_hi),
       .cic_ratio_next_i  (fe_shadow_d.cic_ratio),
@@ -398,6 +405,14 @@ module mbt_reg_config
       .recovery_count_i  (hold_shadow_q.recovery_count),
       .alpha_shift_i     (hold_shadow_q.alpha_shift),
       .beta_shift_i      (hold_shadow_q.beta_shift),
+      .pll_c2_i          (trk_shadow_q.pll_c2),
+      .pll_c3_i          (trk_shadow_q.pll_c3),
+      .pll_third_order_i (trk_shadow_q.pll_third_order),
+      .pll_sum_log2_i    (trk_shadow_q.pll_sum_log2),
+      .lock_dwell_i      (seq_shadow_q.lock_dwell),
+      .fll_conv_thresh_i (trk_shadow_q.fll_conv_thresh),
+      .fll_conv_dwell_i  (trk_shadow_q.fll_conv_dwell),
+      .fll_avg_shift_i   (trk_shadow_q.fll_avg_shift),
       .fail_o            (check_fail_q)
   );
 
@@ -427,7 +442,7 @@ module mbt_reg_config
   end
 
   assign restart_hit = coef_hit || addr == ADDR_FE_CIC || addr == ADDR_FE_CIC_GAIN ||
-      addr == ADDR_DEC_CFG || (addr >= ADDR_ACQ_BIN_FREQ && addr <= ADDR_ACQ_THRESH) ||
+      addr == ADDR_DEC_CFG || (addr >= ADDR_ACQ_BIN_FREQ && addr <= ADDR_ACQ_LINE) ||
       addr == ADDR_MEAS_ACTIVE;
 
   // Restart fields go straight to the units. The shadow only differs from the

@@ -73,6 +73,9 @@ package mbt_reg_pkg;
   localparam logic [11:0] ADDR_SEQ_PLL = 12'h1F0;
   localparam logic [11:0] ADDR_SEQ_RECOVERY = 12'h1F4;
 
+  // Commit checks, one SHADOW_CHECK bit each
+  localparam int unsigned COMMIT_CHECKS = 11;
+
   // FLAGS bits above the saturation byte
   localparam int unsigned FLAG_VALID_GAP = 8;
   localparam int unsigned FLAG_CLAMP_HIT = 9;
