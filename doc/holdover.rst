@@ -570,8 +570,8 @@ constants of the design procedure's loops in either order. For example, the
 10 Hz third-order loop has a slowest time constant of about 128 ms, so four
 of them are about 0.51 s or 8,000 updates of 64 us, and the check asks for at
 least 16,384 updates, because its rounding to leading ones costs a factor
-of two here. The dwell counts from the end of the handover, so it need not cover the handover
-too.
+of two here. The dwell counts from the end of the handover, so it need not
+cover the handover too.
 
 Example at 1 MSPS with 1.024 ms intervals (I = 10), alpha = 1/4,
 beta = 1/32, a 10 Hz third-order loop at 70 dB-Hz: the phase noise is

@@ -61,6 +61,7 @@
 #define MBT_ACQ_BAND             0x1B0u
 #define MBT_ACQ_SETTLE           0x1B4u
 #define MBT_ACQ_THRESH           0x1B8u
+#define MBT_ACQ_LINE             0x1BCu
 #define MBT_CN0_CFG              0x1C0u
 #define MBT_HOLD_THRESH          0x1C4u
 #define MBT_HOLD_QUALIFY         0x1C8u
@@ -242,6 +243,10 @@
 #define MBT_CHECK_LIMITS                 0x00000020u
 #define MBT_CHECK_OUTPUT_RATE            0x00000040u
 #define MBT_CHECK_HOLDOVER               0x00000080u
+#define MBT_CHECK_CIC_SHIFT              0x00000100u
+#define MBT_CHECK_LOCK_DWELL             0x00000200u
+#define MBT_CHECK_FLL_DWELL              0x00000400u
+#define MBT_CHECK_ALL                    0x000007FFu
 
 /* FE_CIC */
 #define MBT_FE_CIC_RATIO_SHIFT           0u
@@ -346,6 +351,14 @@
 #define MBT_ACQ_THRESH_CAND_MASK         0x0000FFFFu
 #define MBT_ACQ_THRESH_VERIFY_SHIFT      16u
 #define MBT_ACQ_THRESH_VERIFY_MASK       0xFFFF0000u
+
+/* ACQ_LINE */
+#define MBT_ACQ_LINE_RATIO_SHIFT         0u
+#define MBT_ACQ_LINE_RATIO_MASK          0x0000FFFFu
+#define MBT_ACQ_LINE_GUARD_GAP_SHIFT     16u
+#define MBT_ACQ_LINE_GUARD_GAP_MASK      0x00030000u
+#define MBT_ACQ_LINE_GUARD_BINS_SHIFT    20u
+#define MBT_ACQ_LINE_GUARD_BINS_MASK     0x00300000u
 
 /* SEQ_TIMEOUT */
 #define MBT_SEQ_TIMEOUT_VERIFY_SHIFT     0u
