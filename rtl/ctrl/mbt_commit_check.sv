@@ -1,6 +1,7 @@
 // Legality checks on the shadow configuration, two register stages. The
 // output-rate product needs three, so it starts a clock early from the next
 // shadow values and keeps the product in carry-save form up to the compares.
+// The lock dwell check takes the leading one of its R x D for lg(N).
 module mbt_commit_check
   import mbt_pkg::*;
   import mbt_reg_pkg::*;
