@@ -256,6 +256,15 @@ interval, which covers every commit. Then with ``vh = v >>> 32`` (signed) and
 limited to the ``rate_t`` range. The two floors make the result at most one
 LSB (0.0195 Hz/s) below ``floor(v / Ts)``.
 
+The divider works out one quotient bit per trial subtraction. The trial value
+and the divisor rotate through one adder a chunk at a time, and the choice
+between the difference and the restored value is made in the clock after the
+last chunk. A quotient bit therefore takes ``ceil((DIVISOR_W + 1) / 24) + 1``
+clocks, and ``done_o`` pulses that number times ``DIVIDEND_W`` plus one clocks
+after the ``start_i`` clock. For the 64-bit dividend and the 33-bit divisor
+used here that is 3 clocks per bit and 193 clocks in all, which the
+processing of an interval overlaps with its first arithmetic steps.
+
 Seed
 ~~~~
 
