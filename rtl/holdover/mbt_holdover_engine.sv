@@ -1,6 +1,6 @@
 // Sequential arithmetic of the holdover tracker: one add, subtract (x - y) or
-// scaled multiply at a time. The add runs through a chunked accumulator in
-// five clocks, so no carry crosses more than 24 bits in a clock.
+// scaled multiply at a time. The add takes five clocks, the first of which
+// registers the operands, and no carry crosses more than 24 bits in a clock.
 module mbt_holdover_engine #(
     parameter int unsigned WIDE_W = 72,
     parameter int unsigned OP_W   = 33
@@ -22,74 +22,106 @@ module mbt_holdover_engine #(
 
   `include "mbt_assert.svh"
 
-  localparam logic [2:0] LAST_STEP = 3'd4;
+  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned CHUNKS = WIDE_W / CHUNK_W;
+  localparam int unsigned STEPS = 5;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  logic        add_go;
-  logic        subtract_q;
-  logic  [2:0] step_q;
-  logic        adding_q;
-  wide_t       y_q;
-  logic  [7:0] extra_q;
-  wide_t       add_sum;
-  wide_t       addend;
-  logic        add_settled;
-  logic        add_done;
-  logic        mul_done;
-  wide_t       mul_result;
-  wide_t       unused_product;
+  if (CHUNKS < 2 || CHUNKS * CHUNK_W != WIDE_W) begin : g_width_check
+    $error("mbt_holdover_engine: WIDE_W must be a multiple of 24, at least 48");
+  end
+
+  // Operand capture
+  logic              add_go;
+  logic  [STEPS-1:0] step_q;
+  logic              add_result_q;
+  wide_t             x_q;
+  wide_t             y_q;
+  logic              carry_in_q;
+  logic  [      7:0] extra_q;
 
   assign add_go = go_i && !multiply_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adding_q   <= 1'b0;
-      step_q     <= '0;
-      subtract_q <= 1'b0;
-    end else if (add_go) begin
-      adding_q   <= 1'b1;
-      step_q     <= '0;
-      subtract_q <= subtract_i;
-    end else if (adding_q) begin
-      step_q <= step_q + 1'b1;
-      if (step_q == LAST_STEP) begin
-        adding_q <= 1'b0;
+      step_q       <= '0;
+      add_result_q <= 1'b0;
+    end else begin
+      step_q <= {step_q[STEPS-2:0], add_go};
+      if (go_i) begin
+        add_result_q <= !multiply_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (go_i) begin
-      y_q     <= y_i;
-      extra_q <= extra_i;
+      x_q        <= x_i;
+      y_q        <= subtract_i ? ~y_i : y_i;
+      carry_in_q <= subtract_i;
+      extra_q    <= extra_i;
     end
   end
 
-  // x first, then y or its complement, then the extra term and the +1
+  // Chunked add, x and the extra term first, then y and the carry-in. The
+  // operands come from registers, so the tracker's state decode stays off the
+  // carry chains.
+  logic                            first;
+  logic                            second;
+  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
+  logic  [CHUNKS-1:0]              carry_q;
+  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_sum;
+  logic  [CHUNKS-1:0]              chunk_carry;
+  wide_t                           base;
+  wide_t                           addend;
+  logic  [CHUNKS-1:0]              carry_into;
+
+  assign first  = step_q[0];
+  assign second = step_q[1];
+  assign base   = first ? x_q : wide_t'(chunk_q);
+
   always_comb begin
     addend = '0;
-    if (add_go) begin
-      addend = x_i;
-    end else if (adding_q && step_q == 3'd0) begin
-      addend = subtract_q ? ~y_q : y_q;
-    end else if (adding_q && step_q == 3'd1) begin
-      addend = WIDE_W'(extra_q) + WIDE_W'(subtract_q);
+    if (first) begin
+      addend = WIDE_W'(extra_q);
+    end else if (second) begin
+      addend = y_q;
     end
   end
 
-  mbt_wide_acc #(
-      .CHUNK_W(24),
-      .CHUNKS (3)
-  ) u_adder (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (add_go),
-      .add_i    (add_go || (adding_q && step_q <= 3'd1)),
-      .addend_i (addend),
-      .sum_o    (add_sum),
-      .settled_o(add_settled)
-  );
+  assign carry_into = first ? '0 : {carry_q[CHUNKS-2:0], second && carry_in_q};
+
+  for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
+    mbt_prefix_add #(
+        .WIDTH(CHUNK_W)
+    ) u_add (
+        .a_i    (base[i*CHUNK_W+:CHUNK_W]),
+        .b_i    (addend[i*CHUNK_W+:CHUNK_W]),
+        .carry_i(carry_into[i]),
+        .sum_o  (chunk_sum[i]),
+        .carry_o(chunk_carry[i])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= '0;
+      carry_q <= '0;
+    end else begin
+      chunk_q <= chunk_sum;
+      carry_q <= {1'b0, chunk_carry[CHUNKS-2:0]};
+    end
+  end
+
+  logic  add_done;
+  logic  mul_done;
+  wide_t mul_result;
+  wide_t unused_product;
+  logic  unused_top_carry;
+
+  assign add_done         = step_q[STEPS-1];
+  assign unused_top_carry = chunk_carry[CHUNKS-1];
 
   mbt_scale_mult #(
       .OP_W (OP_W),
@@ -106,15 +138,15 @@ module mbt_holdover_engine #(
       .result_o (mul_result)
   );
 
-  assign add_done = adding_q && step_q == LAST_STEP;
   assign done_o   = add_done || mul_done;
-  assign result_o = add_done ? add_sum : mul_result;
+  assign result_o = add_result_q ? wide_t'(chunk_q) : mul_result;
 
   logic unused;
-  assign unused = ^{add_settled, unused_product};
+  assign unused = ^{unused_product, unused_top_carry};
 
-  `MBT_ASSERT(one_at_a_time_a, go_i |-> !adding_q, clk_i, rst_ni)
-  `MBT_ASSERT(sum_settled_a, add_done |-> add_settled, clk_i, rst_ni)
+  `MBT_ASSERT(one_at_a_time_a, go_i |-> step_q[STEPS-2:0] == '0, clk_i, rst_ni)
+  `MBT_ASSERT(sum_settled_a, add_done |-> carry_q == '0, clk_i, rst_ni)
+  `MBT_ASSERT(steps_one_hot_a, $onehot0(step_q), clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(done_known_a, done_o, clk_i, rst_ni)
 
 endmodule

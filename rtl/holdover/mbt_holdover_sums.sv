@@ -52,6 +52,7 @@ module mbt_holdover_sums
       owned_q     <= 1'b0;
       seed_take_q <= 1'b0;
       clear_q     <= 1'b0;
+      freq_q      <= '0;
     end else begin
       tick_q      <= cn0_i.tick;
       last_q      <= cn0_i.tick && cn0_i.last;
@@ -59,13 +60,13 @@ module mbt_holdover_sums
       owned_q     <= owned_i;
       seed_take_q <= seed_take_i;
       clear_q     <= cn0_i.tick && first_tick_q;
+      freq_q      <= cn0_i.tick ? nco_freq_i : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (cn0_i.tick) begin
       interval_q <= cn0_i.interval_log2;
-      freq_q     <= nco_freq_i;
     end
   end
 
@@ -87,23 +88,53 @@ module mbt_holdover_sums
   );
 
   // Frequency sum, lock and owner flags
-  logic        lock_all_q;
-  logic        owned_all_q;
-  logic [95:0] freq_sum;
-  logic        freq_settled;
+  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned CHUNKS = 4;
 
-  mbt_wide_acc #(
-      .CHUNK_W(24),
-      .CHUNKS (4)
-  ) u_freq_sum (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_q),
-      .add_i    (tick_q),
-      .addend_i (96'(freq_q)),
-      .sum_o    (freq_sum),
-      .settled_o(freq_settled)
-  );
+  logic                           lock_all_q;
+  logic                           owned_all_q;
+  logic [      95:0]              freq_sum;
+  logic                           freq_settled;
+  logic [CHUNKS-1:0][CHUNK_W-1:0] sum_q;
+  logic [CHUNKS-2:0]              sum_carry_q;
+  logic [CHUNKS-1:0][CHUNK_W-1:0] chunk_sum;
+  logic [CHUNKS-1:0]              chunk_carry;
+  logic [CHUNKS-1:0][CHUNK_W-1:0] addend;
+  logic [CHUNKS-1:0]              carry_into;
+
+  // The frequency register is zero between ticks, so the sum adds on every
+  // clock. The first tick of an interval loads its frequency through a mux
+  // after the adders, which keeps the clear off the carry chains.
+  assign addend     = 96'(freq_q);
+  assign carry_into = {sum_carry_q, 1'b0};
+
+  for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
+    mbt_prefix_add #(
+        .WIDTH(CHUNK_W)
+    ) u_add (
+        .a_i    (sum_q[i]),
+        .b_i    (addend[i]),
+        .carry_i(carry_into[i]),
+        .sum_o  (chunk_sum[i]),
+        .carry_o(chunk_carry[i])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q       <= '0;
+      sum_carry_q <= '0;
+    end else if (clear_q) begin
+      sum_q       <= addend;
+      sum_carry_q <= '0;
+    end else begin
+      sum_q       <= chunk_sum;
+      sum_carry_q <= chunk_carry[CHUNKS-2:0];
+    end
+  end
+
+  assign freq_sum     = sum_q;
+  assign freq_settled = sum_carry_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,7 +191,7 @@ module mbt_holdover_sums
   assign tau_o = tau;
 
   logic unused;
-  assign unused = ^{cn0_i.valid, cn0_i.cn0, cn0_i.no_signal, cn0_i.sat};
+  assign unused = ^{cn0_i.valid, cn0_i.cn0, cn0_i.no_signal, cn0_i.sat, chunk_carry[CHUNKS-1]};
 
   `MBT_ASSERT(ticks_apart_a, tick_q |-> !cn0_i.tick, clk_i, rst_ni)
 

@@ -360,9 +360,8 @@ module mbt_holdover_tracker
   end
 
   // Tracking limits, compared as 32-bit halves in the clock before use
-  freq_t candidate;
+  freq_t candidate_q;
   freq_t clamped;
-  freq_t load_freq_q;
   logic  lower_high_lt_q;
   logic  lower_high_eq_q;
   logic  lower_low_lt_q;
@@ -373,23 +372,13 @@ module mbt_holdover_tracker
   logic  above;
   logic  outside;
 
-  always_comb begin
-    if (state_q == ST_LOAD_LIMIT || state_q == ST_LOAD_OUT) begin
-      candidate = load_freq_q;
-    end else if (qualify_q && fresh_q) begin
-      candidate = mean_freq_q;
-    end else begin
-      candidate = predict_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    lower_high_lt_q <= $signed(candidate[63:32]) < $signed(limit_lo_i[63:32]);
-    lower_high_eq_q <= candidate[63:32] == limit_lo_i[63:32];
-    lower_low_lt_q  <= candidate[31:0] < limit_lo_i[31:0];
-    upper_high_gt_q <= $signed(candidate[63:32]) > $signed(limit_hi_i[63:32]);
-    upper_high_eq_q <= candidate[63:32] == limit_hi_i[63:32];
-    upper_low_gt_q  <= candidate[31:0] > limit_hi_i[31:0];
+    lower_high_lt_q <= $signed(candidate_q[63:32]) < $signed(limit_lo_i[63:32]);
+    lower_high_eq_q <= candidate_q[63:32] == limit_lo_i[63:32];
+    lower_low_lt_q  <= candidate_q[31:0] < limit_lo_i[31:0];
+    upper_high_gt_q <= $signed(candidate_q[63:32]) > $signed(limit_hi_i[63:32]);
+    upper_high_eq_q <= candidate_q[63:32] == limit_hi_i[63:32];
+    upper_low_gt_q  <= candidate_q[31:0] > limit_hi_i[31:0];
   end
 
   assign below   = lower_high_lt_q || (lower_high_eq_q && lower_low_lt_q);
@@ -402,7 +391,7 @@ module mbt_holdover_tracker
     end else if (above) begin
       clamped = limit_hi_i;
     end else begin
-      clamped = candidate;
+      clamped = candidate_q;
     end
   end
 
@@ -542,6 +531,7 @@ module mbt_holdover_tracker
           end
         end
         ST_RATE_EST: begin
+          candidate_q <= (qualify_q && fresh_q) ? mean_freq_q : predict_q;
           if (skip) begin
             state_q <= ST_LIMIT;
           end else if (op_done) begin
@@ -605,7 +595,7 @@ module mbt_holdover_tracker
         end
         ST_LOAD_FREQ: begin
           if (op_done) begin
-            load_freq_q <= limited;
+            candidate_q <= limited;
             sat_seen_q  <= sat_seen_q || hit;
             state_q     <= ST_LOAD_LIMIT;
           end
