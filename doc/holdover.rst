@@ -272,7 +272,7 @@ Seed
 at or after the pulse the unit takes ``f = nco_status_i.freq``, ``r_out = nco_status_i.rate``,
 ``t_ref`` = the tick's label, and sets ``fresh`` and ``seeded``. The lock flag
 of the current interval is cleared, so the interval that holds the seed never
-qualifies. Until the first qualifying interval the estimate is extrapolated
+qualifies, and so is its owner flag (see below). Until the first qualifying interval the estimate is extrapolated
 from the seed at the seed's rate. That interval then loads the measured mean
 frequency and the rate ``r1`` instead of correcting, so a new carrier never
 inherits the estimates of an earlier one. A seed that arrives while an interval is being
@@ -290,9 +290,18 @@ the result's ``valid`` clock. Any other result leaves the counts as they are.
 For example, with ``loss_count`` = 1 and 33 ms intervals, the interval that
 holds the entry to FLL from VERIFY may be mostly SEARCH and VERIFY. Its
 result arrives in FLL but does not count, because its first ticks were owned
-by acquisition. Both counts clear on ``seed_i``, which
-marks the entry to FLL from VERIFY, and the clear wins over a result in the
-same clock. A loss left from a long search at low C/N0 can therefore never
+by acquisition.
+
+The seed tick (the tick that takes the seed, see below) clears the owner flag
+of its interval as it clears the lock flag, so the result of the interval that
+holds the seed tick never counts, even when a loop owned the NCO on every one
+of its ticks. We do this because the first samples of that interval can have
+been mixed while the acquisition unit still owned the NCO (they reach the unit
+through the decimation chain after the owner changed), so its C/N0 does not
+describe the carrier that the loop now tracks.
+
+Both counts clear on ``seed_i``, which marks the entry to FLL from VERIFY, and
+the clear wins over a result in the same clock. A loss left from a long search at low C/N0 can therefore never
 send a newly verified carrier to HOLDOVER. Each result that counts updates
 them as follows, each held at 255:
 

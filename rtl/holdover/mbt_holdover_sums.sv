@@ -136,6 +136,8 @@ module mbt_holdover_sums
   assign freq_sum     = sum_q;
   assign freq_settled = sum_carry_q == '0;
 
+  // The seed tick clears both flags, since the first samples of its interval
+  // can still come from the acquisition's NCO
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_tick_q <= 1'b1;
@@ -144,7 +146,7 @@ module mbt_holdover_sums
     end else if (tick_q) begin
       first_tick_q <= last_q;
       lock_all_q   <= (first_tick_q || lock_all_q) && locked_q && !seed_take_q;
-      owned_all_q  <= (first_tick_q || owned_all_q) && owned_q;
+      owned_all_q  <= (first_tick_q || owned_all_q) && owned_q && !seed_take_q;
     end
   end
 
@@ -195,6 +197,8 @@ module mbt_holdover_sums
 
   `MBT_ASSERT(ticks_apart_a, tick_q |-> !cn0_i.tick, clk_i, rst_ni)
 
+  `MBT_ASSERT(seed_clears_flags_a, tick_q && seed_take_q |=> !lock_all_q && !owned_all_q, clk_i,
+              rst_ni)
   `MBT_ASSERT(snapshot_settled_a, settle_q[SETTLE-1] |-> freq_settled, clk_i, rst_ni)
   `MBT_ASSERT(label_settled_a, cn0_i.tick |-> tau_settled, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(end_known_a, end_o, clk_i, rst_ni)

@@ -176,7 +176,7 @@ class Holdover:
             self.freq_sum = 0
         self.freq_sum += freq
         self.lock_all = (self.first_tick or self.lock_all) and locked and not seed_here
-        self.owned_all = (self.first_tick or self.owned_all) and owned
+        self.owned_all = (self.first_tick or self.owned_all) and owned and not seed_here
         self.first_tick = last
         if last:
             assert self.pending is None, "interval ended before the previous one was processed"
