@@ -135,9 +135,25 @@ them to NCO units.
      - unsigned 8 bits
      - steps searched on each side of the step that found a verified line,
        0 disables the sideband search
+   * - ``line_ratio``
+     - unsigned 8.8
+     - least ratio of the window power to the guard power in the line test
+       (``ACQ_LINE`` bits 15:0)
+   * - ``guard_gap``
+     - 0 to 3
+     - bins left out between the window and its guard bins
+       (``ACQ_LINE`` bits 17:16)
+   * - ``guard_bins``
+     - 0 to 3
+     - guard bins on each side of the window, 0 turns the line test off
+       (``ACQ_LINE`` bits 21:20)
 
 The host must keep ``inband_hi - inband_lo + 1 > 2M + 1``,
-``inband_lo >= M`` and ``inband_hi <= 1023 - M``. Products of a bin count and
+``inband_lo >= M`` and ``inband_hi <= 1023 - M``. When ``guard_bins`` (G) is
+not 0 it must also keep ``inband_lo >= M + GAP + G`` and
+``inband_hi + M + GAP + G <= 1023`` (GAP is ``guard_gap``), so that the guard
+bins of every eligible window lie inside the spectrum. COMMIT checks both
+rules. Products of a bin count and
 ``bin_freq`` must fit in a ``freq_t`` (shifted left by 16), which holds for any
 span of plus or minus 1 MHz.
 
@@ -350,11 +366,44 @@ the peak search. Nothing searches the RAM afterwards. The search keeps the last
 
     W_c = sum of S_{c+i}, i = -M .. M
 
-A centre is eligible when ``inband_lo + M <= c <= inband_hi - M`` and ``c`` is
-not inside an exclusion range (below). The peak is the eligible centre with the
-largest ``W_c``, the lowest ``c`` on a tie. The search also sums all in-band
-bins, ``I = sum of S_b`` for ``inband_lo <= b <= inband_hi``, and copies the
-2M+1 window values of the current peak.
+A centre is eligible when ``inband_lo + M <= c <= inband_hi - M``, ``c`` is
+not inside an exclusion range (below) and the window passes the line test
+(next section). The peak is the eligible centre with the largest ``W_c``, the
+lowest ``c`` on a tie. The search also sums all in-band bins,
+``I = sum of S_b`` for ``inband_lo <= b <= inband_hi``, and copies the 2M+1
+window values of the current peak. ``I`` takes every in-band bin, whether or
+not its window is eligible.
+
+Line test
+~~~~~~~~~
+
+The window-to-noise metric alone cannot tell a line from the edge of a wide
+noise hump (a strong interferer or a modulation spectrum): a window just
+inside the hump holds as much power over the noise density as a line does.
+A line is narrow, so it must also stand above the bins next to it. With
+G = ``guard_bins`` and GAP = ``guard_gap``, the guard sum of the window
+centred on ``c`` takes G bins on each side, starting GAP bins past the
+window's edge::
+
+    H_c = sum of S_{c-M-GAP-j} + S_{c+M+GAP+j},  j = 1 .. G
+
+and the window passes the line test when G is 0 or
+
+    256 W_c > line_ratio x H_c
+
+exactly, in integers. The comparison is strict, so an all-zero neighbourhood
+fails. GAP keeps the guard bins clear of the part of the line that spills
+past the window. Guard bins need not be
+in band, and they are used whether or not they fall in an exclusion range.
+The test applies in every spectrum, sweep steps and verifications alike, as a
+condition of eligibility. A hump edge that fails it therefore cannot be the
+peak, and a true line elsewhere in the same spectrum still can. The test
+changes only which centres are eligible. The metric, the noise density and
+the fractional bin are formed from the peak as before.
+
+The search holds 2(M + GAP + G) + 1 bins, the window and both guard groups,
+and decides on centre ``c`` when bin ``c + M + GAP + G`` arrives. No second
+pass reads the power RAM.
 
 Thresholds
 ----------
@@ -373,9 +422,17 @@ compared in the log2 domain so that no divide is needed::
 the eight bits below the leading one as ``m`` (zero-filled on the right when
 ``p < 8``) and ``L(x) = 256 p + LT[m]``, where
 ``LT[m] = round(256 log2(1 + m/256))`` is a constant table. ``L(0) = 0``. The
-metric is signed. A step finds a candidate when a peak exists and
-``metric >= cand_thresh``. A verification passes when
-``|c - 512| <= verify_window`` and ``metric >= verify_thresh``. Both
+metric is signed.
+
+A peak counts only when its window power exceeds the noise density,
+``W_c > rho``. In the log domain this is taken as ``W_c > 0`` and
+``metric > 0``. The explicit test on ``W_c`` matters because ``L(0) = 0``:
+with every bin zero the metric would be ``L(K)``, well above a usual
+threshold, although the ratio is 0/0. A step finds a candidate when a peak
+exists, it counts, and ``metric >= cand_thresh``. A verification passes when
+a peak exists, it counts, ``|c - 512| <= verify_window`` and
+``metric >= verify_thresh``. A silent input (every bin zero) therefore never
+gives a candidate and never verifies, whatever the thresholds. Both
 thresholds are unsigned Q8.8, so a ratio of 20 (13 dB) is ``0x0452``. Note that
 the window holds 2M+1 bins of noise too, so noise alone gives a ratio near
 2M+1 plus the spread of the largest window. No window function is applied
@@ -652,8 +709,21 @@ exclusion list.
    * - ``sweep_count``
      - completed sweeps since the start
 
-The result fields change only with an event and hold otherwise. ``SWEEP_END``
-changes only ``sweep_count``. ``REJECTED`` and ``SIDE_REJECTED`` keep the
+The result fields change only with an event and hold otherwise.
+``SWEEP_END`` reports a summary of the sweep it ends. ``peak_log2`` is the
+largest clamped metric among the sweep-step spectra of that sweep, where a
+spectrum with no peak, or whose peak does not count (``W_c > rho`` fails),
+gives 0. Verification spectra and sideband visits do not enter it, and it
+starts again at 0 with every sweep. ``peak_bin`` and ``frac_bin`` are 0, and
+``freq``, ``line_offset`` and ``verifying`` keep their values.
+
+A silent input, or one with nothing in band but zeros, gives exactly this
+pattern: ``SWEEP_END`` every 2S + 1 steps with ``peak_log2 = 0``,
+``sweep_count`` counting up, ``busy`` high and ``verifying`` low, and no
+``CANDIDATE`` or ``REJECTED`` in between. A noise-only input also gives sweep
+ends with no candidate, but its ``peak_log2`` is positive (noise alone gives
+a ratio near 2M + 1), so the host can tell the two apart. The unit keeps
+sweeping until the host cancels it. ``REJECTED`` and ``SIDE_REJECTED`` keep the
 ``freq`` and ``line_offset`` of their candidate event and report the
 ``peak_bin`` and ``peak_log2`` of the verification spectrum. ``LINE_HELD``
 keeps ``freq`` and reports ``frac_bin``, ``peak_bin``, ``peak_log2`` and
