@@ -192,6 +192,9 @@ module mbt_acq
       .window_half_i (cfg_i.window_half),
       .inband_lo_i   (cfg_i.inband_lo),
       .inband_hi_i   (cfg_i.inband_hi),
+      .line_ratio_i  (cfg_i.line_ratio),
+      .guard_gap_i   (cfg_i.guard_gap),
+      .guard_bins_i  (cfg_i.guard_bins),
       .excl_valid_i  (excl_valid),
       .excl_lo_i     (excl_lo),
       .excl_hi_i     (excl_hi),
@@ -249,10 +252,17 @@ module mbt_acq
   logic                       better_q;
   logic        [        15:0] metric_clamped;
   logic signed [METRIC_W-1:0] best_metric_q;
+  logic                       peak_counts;
+  logic        [        15:0] step_log2_q;
+  logic        [        15:0] sweep_best_q;
 
   assign peak_offset = $signed({1'b0, peak_bin}) - $signed((BIN_W + 1)'(DC_BIN));
   assign peak_distance = peak_offset[BIN_W] ? BIN_W'(-peak_offset) : BIN_W'(peak_offset);
   assign metric_clamped = metric[METRIC_W-1] ? '0 : (|metric[METRIC_W-2:16]) ? '1 : metric[15:0];
+
+  // A silent input makes the metric L(K) from 0/0, so a peak counts only when
+  // the window power exceeds the noise density
+  assign peak_counts = peak_found && (window_power != '0) && (metric > 0);
 
   // The threshold tests are registered on every clock. The metric and the
   // peak are stable from the clock before interp_done, so ST_JUDGE sees them
@@ -262,9 +272,11 @@ module mbt_acq
       candidate_pass_q <= 1'b0;
       verify_pass_q    <= 1'b0;
       better_q         <= 1'b0;
+      step_log2_q      <= '0;
     end else begin
-      candidate_pass_q <= peak_found && (metric >= $signed({2'b00, cfg_i.cand_thresh}));
-      verify_pass_q <= peak_found && (metric >= $signed(
+      candidate_pass_q <= peak_counts && (metric >= $signed({2'b00, cfg_i.cand_thresh}));
+      step_log2_q <= peak_counts ? metric_clamped : '0;
+      verify_pass_q <= peak_counts && (metric >= $signed(
           {2'b00, cfg_i.verify_thresh}
       )) && (peak_distance <= {2'b00, cfg_i.verify_window});
       better_q <= metric > best_metric_q;
@@ -277,7 +289,7 @@ module mbt_acq
   // The plan runs freely from the step, sideband, best-line and offset
   // registers. ST_ADVANCE and ST_SIDEBAND wait PLAN_DEPTH clocks after the last
   // change of any of them before they use it.
-  localparam int unsigned PLAN_DEPTH = 3;
+  localparam int unsigned PLAN_DEPTH = 4;
 
   logic        [         7:0] step_index_q;
   logic                       step_negative_q;
@@ -292,7 +304,7 @@ module mbt_acq
   logic        [   BIN_W-1:0] best_bin_q;
   logic        [        15:0] best_log2_q;
   logic signed [  FRAC_W-1:0] best_frac_q;
-  logic        [         1:0] plan_wait_q;
+  logic        [         2:0] plan_wait_q;
   logic                       plan_ready;
 
   logic                       plan_last;
@@ -311,6 +323,18 @@ module mbt_acq
 
   assign span       = narrow_q ? cfg_i.narrow_steps : cfg_i.span_steps;
   assign plan_ready = (plan_wait_q == '0);
+
+  // Line offset of the peak, registered because the NCO offset only changes
+  // long after the peak has settled
+  logic signed [OFFSET_W-1:0] found_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_offset_q <= '0;
+    end else begin
+      found_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
+    end
+  end
 
   mbt_acq_plan u_plan (
       .clk_i           (clk_i),
@@ -445,6 +469,7 @@ module mbt_acq
       best_bin_q          <= '0;
       best_log2_q         <= '0;
       best_frac_q         <= '0;
+      sweep_best_q        <= '0;
     end else begin
       nco_cmd_q           <= '0;
       status_q.event_kind <= ACQ_EV_NONE;
@@ -477,6 +502,7 @@ module mbt_acq
         status_q.busy        <= 1'b1;
         status_q.verifying   <= 1'b0;
         status_q.sweep_count <= '0;
+        sweep_best_q         <= '0;
         step_index_q         <= '0;
         step_negative_q      <= 1'b0;
         step_magnitude_q     <= '0;
@@ -564,11 +590,14 @@ module mbt_acq
           end
 
           ST_JUDGE: begin
-            plan_wait_q <= 2'(PLAN_DEPTH);
+            plan_wait_q <= 3'(PLAN_DEPTH);
+            if (!verifying_q && !side_phase_q && step_log2_q > sweep_best_q) begin
+              sweep_best_q <= step_log2_q;
+            end
             if (!verifying_q) begin
               if (candidate_pass_q) begin
-                candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
-                nco_offset_q       <= nco_offset_q + OFFSET_W'(peak_offset);
+                candidate_offset_q <= found_offset_q;
+                nco_offset_q       <= found_offset_q;
                 pending_bin_q      <= peak_bin;
                 pending_log2_q     <= metric_clamped;
                 move_q             <= MULT_W'(peak_offset) <<< 6;
@@ -584,10 +613,10 @@ module mbt_acq
               status_q.frac_bin    <= frac;
               status_q.peak_bin    <= peak_bin;
               status_q.peak_log2   <= metric_clamped;
-              status_q.line_offset <= nco_offset_q + OFFSET_W'(peak_offset);
+              status_q.line_offset <= found_offset_q;
               if (!side_phase_q || better_q) begin
                 best_metric_q <= metric;
-                best_line_q   <= nco_offset_q + OFFSET_W'(peak_offset);
+                best_line_q   <= found_offset_q;
                 best_bin_q    <= peak_bin;
                 best_log2_q   <= metric_clamped;
                 best_frac_q   <= frac;
@@ -600,7 +629,7 @@ module mbt_acq
               end
               state_q <= ST_SIDEBAND;
             end else if (verify_pass_q) begin
-              candidate_offset_q <= nco_offset_q + OFFSET_W'(peak_offset);
+              candidate_offset_q <= found_offset_q;
               pending_bin_q      <= peak_bin;
               pending_log2_q     <= metric_clamped;
               pending_frac_q     <= frac;
@@ -634,7 +663,7 @@ module mbt_acq
               side_k_q         <= plan_side_k;
               side_negative_q  <= !side_negative_q;
               side_magnitude_q <= plan_side_magnitude;
-              plan_wait_q      <= 2'(PLAN_DEPTH);
+              plan_wait_q      <= 3'(PLAN_DEPTH);
               if (plan_in_span) begin
                 nco_offset_q <= plan_side_offset;
                 move_q       <= MULT_W'(move_side) <<< 6;
@@ -651,6 +680,10 @@ module mbt_acq
               if (plan_last) begin
                 status_q.event_kind  <= ACQ_EV_SWEEP_END;
                 status_q.sweep_count <= status_q.sweep_count + 1'b1;
+                status_q.peak_log2   <= sweep_best_q;
+                status_q.peak_bin    <= '0;
+                status_q.frac_bin    <= '0;
+                sweep_best_q         <= '0;
               end
               step_index_q     <= plan_index;
               step_negative_q  <= plan_negative;
