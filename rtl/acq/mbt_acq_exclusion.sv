@@ -94,20 +94,27 @@ module mbt_acq_exclusion
   logic signed [EXCL_W-1:0] excl_centre_q[RANGES];
   logic signed [EXCL_W-1:0] excl_lo_q    [RANGES];
   logic signed [EXCL_W-1:0] excl_hi_q    [RANGES];
+  logic signed [EXCL_W-1:0] below_dc_q;
+  logic signed [EXCL_W-1:0] above_dc_q;
 
+  // The DC bin goes in with the half-width, so every stage adds two terms
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       excl_centre_q <= '{default: '0};
       excl_lo_q     <= '{default: '0};
       excl_hi_q     <= '{default: '0};
+      below_dc_q    <= '0;
+      above_dc_q    <= '0;
     end else begin
+      below_dc_q <= EXCL_W'(DC_BIN) - EXCL_W'(excl_bins_i);
+      above_dc_q <= EXCL_W'(DC_BIN) + EXCL_W'(excl_bins_i);
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_offset_i) + EXCL_W'(DC_BIN);
+        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_offset_i);
       end
-      excl_centre_q[ENTRIES] <= EXCL_W'(best_line_i) - EXCL_W'(nco_offset_i) + EXCL_W'(DC_BIN);
+      excl_centre_q[ENTRIES] <= EXCL_W'(best_line_i) - EXCL_W'(nco_offset_i);
       for (int unsigned e = 0; e < RANGES; e++) begin
-        excl_lo_q[e] <= excl_centre_q[e] - EXCL_W'(excl_bins_i);
-        excl_hi_q[e] <= excl_centre_q[e] + EXCL_W'(excl_bins_i);
+        excl_lo_q[e] <= excl_centre_q[e] + below_dc_q;
+        excl_hi_q[e] <= excl_centre_q[e] + above_dc_q;
       end
     end
   end

@@ -1,7 +1,7 @@
 // Plan of the next sweep or sideband move. From the present step, sideband
 // step, best line and NCO offset it works out the next step in the centre-out
 // order, the next sideband step inside the span, and the NCO moves to each, in
-// three register stages. The plan runs freely, and the sweep control waits
+// four register stages. The plan runs freely, and the sweep control waits
 // PLAN_DEPTH clocks after the last change of its inputs before it uses it.
 module mbt_acq_plan
   import mbt_pkg::*;
@@ -39,25 +39,24 @@ module mbt_acq_plan
   `include "mbt_assert.svh"
 
   // Step order: 0, +1, -1, +2, -2 ... +S, -S
-  logic                last_step;
-  logic [         7:0] next_index;
-  logic                next_negative;
-  logic [OFFSET_W-1:0] next_magnitude;
+  logic       last_step;
+  logic [7:0] next_index;
+  logic       next_negative;
+  logic       next_grow;
 
   assign last_step = (step_index_i == span_i) && (step_negative_i || (span_i == '0));
 
   always_comb begin
-    next_index     = '0;
-    next_negative  = 1'b0;
-    next_magnitude = '0;
+    next_index    = '0;
+    next_negative = 1'b0;
+    next_grow     = 1'b0;
     if (!last_step) begin
       if (step_index_i == '0 || step_negative_i) begin
-        next_index     = step_index_i + 1'b1;
-        next_magnitude = step_magnitude_i + OFFSET_W'(step_bins_i);
+        next_index = step_index_i + 1'b1;
+        next_grow  = 1'b1;
       end else begin
-        next_index     = step_index_i;
-        next_negative  = 1'b1;
-        next_magnitude = step_magnitude_i;
+        next_index    = step_index_i;
+        next_negative = 1'b1;
       end
     end
   end
@@ -74,11 +73,16 @@ module mbt_acq_plan
         $signed(INDEX_W'(step_index_i));
   end
 
-  // Three register stages
+  // Four register stages
   logic                       plan_last_q;
   logic        [         7:0] plan_index_q;
   logic                       plan_negative_q;
   logic        [OFFSET_W-1:0] plan_magnitude_q;
+  logic        [OFFSET_W-1:0] plan_step_grown_q;
+  logic        [OFFSET_W-1:0] plan_step_kept_q;
+  logic                       plan_step_grow_q;
+  logic                       plan_step_last_q;
+  logic                       plan_step_negative_q;
   logic        [         7:0] plan_side_k_q;
   logic        [OFFSET_W-1:0] plan_side_grown_q;
   logic        [OFFSET_W-1:0] plan_side_kept_q;
@@ -87,6 +91,9 @@ module mbt_acq_plan
   logic signed [ INDEX_W-1:0] plan_side_index_q;
   logic signed [OFFSET_W-1:0] plan_origin_q;
   logic                       plan_side_up_q;
+  logic                       plan_side_rise_q;
+  logic signed [OFFSET_W-1:0] plan_side_above_q;
+  logic signed [OFFSET_W-1:0] plan_side_below_q;
   logic signed [OFFSET_W-1:0] plan_offset_q;
   logic signed [OFFSET_W-1:0] plan_side_offset_q;
   logic                       plan_in_span_q;
@@ -104,29 +111,39 @@ module mbt_acq_plan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_last_q        <= 1'b0;
-      plan_index_q       <= '0;
-      plan_negative_q    <= 1'b0;
-      plan_magnitude_q   <= '0;
-      plan_side_k_q      <= '0;
-      plan_side_grown_q  <= '0;
-      plan_side_kept_q   <= '0;
-      plan_side_done_q   <= 1'b0;
-      plan_side_index_q  <= '0;
-      plan_origin_q      <= '0;
-      plan_side_up_q     <= 1'b0;
-      plan_offset_q      <= '0;
-      plan_side_offset_q <= '0;
-      plan_in_span_q     <= 1'b0;
-      move_next_q        <= '0;
-      move_side_q        <= '0;
-      move_best_q        <= '0;
+      plan_last_q          <= 1'b0;
+      plan_index_q         <= '0;
+      plan_negative_q      <= 1'b0;
+      plan_magnitude_q     <= '0;
+      plan_step_grown_q    <= '0;
+      plan_step_kept_q     <= '0;
+      plan_step_grow_q     <= 1'b0;
+      plan_step_last_q     <= 1'b0;
+      plan_step_negative_q <= 1'b0;
+      plan_side_k_q        <= '0;
+      plan_side_grown_q    <= '0;
+      plan_side_kept_q     <= '0;
+      plan_side_done_q     <= 1'b0;
+      plan_side_index_q    <= '0;
+      plan_origin_q        <= '0;
+      plan_side_up_q       <= 1'b0;
+      plan_side_rise_q     <= 1'b0;
+      plan_side_above_q    <= '0;
+      plan_side_below_q    <= '0;
+      plan_offset_q        <= '0;
+      plan_side_offset_q   <= '0;
+      plan_in_span_q       <= 1'b0;
+      move_next_q          <= '0;
+      move_side_q          <= '0;
+      move_best_q          <= '0;
     end else begin
       // Compare and step add
       plan_last_q <= last_step;
       plan_index_q <= next_index;
       plan_negative_q <= next_negative;
-      plan_magnitude_q <= next_magnitude;
+      plan_step_grown_q <= step_magnitude_i + OFFSET_W'(step_bins_i);
+      plan_step_kept_q <= step_magnitude_i;
+      plan_step_grow_q <= next_grow;
       plan_side_k_q <= side_next_k[7:0];
       plan_side_grown_q <= side_grown;
       plan_side_kept_q <= side_magnitude_i;
@@ -139,13 +156,25 @@ module mbt_acq_plan
       plan_origin_q <= step_negative_i ? -$signed(step_magnitude_i) : $signed(step_magnitude_i);
       plan_side_up_q <= side_negative_i;
 
+      // The step is added whether or not it is taken and chosen a stage later,
+      // to keep the step compare out of the adder
+      plan_magnitude_q <= plan_last_q ? '0 : plan_step_grow_q ? plan_step_grown_q :
+          plan_step_kept_q;
+      plan_step_last_q <= plan_last_q;
+      plan_step_negative_q <= plan_negative_q;
+
       // Signed offsets
-      plan_offset_q <= plan_negative_q ? -$signed(plan_magnitude_q) : $signed(plan_magnitude_q);
-      plan_side_offset_q <= plan_side_up_q ? plan_origin_q + $signed(
-          plan_side_grown_q
-      ) : plan_origin_q - $signed(
-          plan_side_kept_q
+      plan_offset_q <= plan_step_negative_q ? -$signed(
+          plan_magnitude_q
+      ) : $signed(
+          plan_magnitude_q
       );
+      // Both directions are summed and the choice is registered on its own,
+      // which keeps the direction bit out of the carry chain
+      plan_side_above_q <= plan_origin_q + $signed(plan_side_grown_q);
+      plan_side_below_q <= plan_origin_q - $signed(plan_side_kept_q);
+      plan_side_rise_q <= plan_side_up_q;
+      plan_side_offset_q <= plan_side_rise_q ? plan_side_above_q : plan_side_below_q;
       plan_in_span_q <= plan_side_distance <= INDEX_W'(span_i);
 
       // Moves from the present NCO offset
@@ -177,8 +206,8 @@ module mbt_acq_plan
   assign move_side_o      = move_side_q;
   assign move_best_o      = move_best_q;
 
+  `MBT_ASSERT(wrap_index_a, plan_last_q |-> plan_index_q == '0 && !plan_negative_q, clk_i, rst_ni)
   `MBT_ASSERT(wrap_to_centre_a,
-              plan_last_q |-> plan_index_q == '0 && !plan_negative_q && plan_magnitude_q == '0,
-              clk_i, rst_ni)
+              plan_step_last_q |-> !plan_step_negative_q && plan_magnitude_q == '0, clk_i, rst_ni)
 
 endmodule

@@ -346,6 +346,9 @@ module mbt_fft #(
   // that no twiddle bit drives more than one piece array.
   (* keep *)twiddle_t                    twiddle_q     [DATA_PIECES];
   (* keep *)logic signed    [  TW_W-1:0] cos_copy_q    [DATA_PIECES];
+  // A copy of the point in the multiplier feeds the second pair of products,
+  // which halves the load on every data bit
+  (* keep *)bf2_t                        feed_copy_q;
 
   // Twiddle exponent for output point p: d(p) x base, d = (0, 2, 1, 3)
   function automatic logic [9:0] point_exponent(input logic [1:0] point, input logic [7:0] base);
@@ -380,6 +383,7 @@ module mbt_fft #(
       // The copy resets to a different value so that synthesis does not
       // merge it back into twiddle_q. The reset value is never used.
       cos_copy_q    <= '{default: '1};
+      feed_copy_q   <= '1;
     end else begin
       // Read returns
       read_tag_q <= '{valid: run_read && !abort_i, point: slot[1:0], group: frame[7:0]};
@@ -414,6 +418,8 @@ module mbt_fft #(
         y_q[2].im    <= BF2_W'(a_q[2].im) - BF2_W'(a_q[3].re);
         y_q[3].re    <= BF2_W'(a_q[2].re) - BF2_W'(a_q[3].im);
         y_q[3].im    <= BF2_W'(a_q[2].im) + BF2_W'(a_q[3].re);
+        feed_copy_q.re <= BF2_W'(a_q[0].re) + BF2_W'(a_q[1].re);
+        feed_copy_q.im <= BF2_W'(a_q[0].im) + BF2_W'(a_q[1].im);
         feed_group_q <= bf2_group_q;
         twiddle_q    <= '{default: twiddle_lookup(twiddle_index('0))};
         cos_copy_q   <= '{default: twiddle_lookup(twiddle_index('0)).cos_value};
@@ -431,6 +437,7 @@ module mbt_fft #(
       // and not a four-way select of its data
       if (!bf2_go_q && feed_active_q && !abort_i) begin
         y_q <= '{y_q[1], y_q[2], y_q[3], y_q[0]};
+        feed_copy_q <= y_q[1];
       end
 
       // Four points into the multiplier, one per clock
@@ -581,8 +588,8 @@ module mbt_fft #(
         for (int unsigned k = 0; k < TW_PIECES; k++) begin
           pp_q[0][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q[d].cos_value, d, k);
           pp_q[1][d*TW_PIECES+k] <= piece_product(feed_y.im, twiddle_q[d].sin_value, d, k);
-          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_y.im, cos_copy_q[d], d, k);
-          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q[d].neg_sin_value, d, k);
+          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_copy_q.im, cos_copy_q[d], d, k);
+          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_copy_q.re, twiddle_q[d].neg_sin_value, d, k);
         end
       end
 
@@ -649,5 +656,7 @@ module mbt_fft #(
   `MBT_ASSERT(result_fits_re_a, full_tag_q.valid |-> full_fits[0], clk_i, rst_ni)
   `MBT_ASSERT(result_fits_im_a, full_tag_q.valid |-> full_fits[1], clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(ram_ce_known_a, ram_ce, clk_i, rst_ni)
+
+  `MBT_ASSERT(feed_copy_matches_a, feed_active_q |-> feed_copy_q == y_q[0], clk_i, rst_ni)
 
 endmodule

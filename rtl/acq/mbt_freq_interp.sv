@@ -126,12 +126,16 @@ module mbt_freq_interp #(
   logic [POS_W-1:0] log_position_q;
   logic             log_zero_q;
   logic [      7:0] log_mantissa;
+  logic [      7:0] log_mantissa_q;
+  logic [POS_W-1:0] log_whole_q;
+  logic             log_empty_q;
   logic [LOG_W-1:0] log_value;
 
-  // Eight bits below the leading one, zero-filled on the right
+  // Eight bits below the leading one, zero-filled on the right. The shift and
+  // the table read are registered apart.
   assign log_mantissa = 8'({log_operand_q, 8'b0} >> log_position_q);
-  assign log_value      = log_zero_q ? '0 :
-                          {2'b00, log_position_q, 8'b0} + LOG_W'(mbt_acq_tables::LOG2_FRAC[log_mantissa]);
+  assign log_value = log_empty_q ? '0 :
+      {2'b00, log_whole_q, 8'b0} + LOG_W'(mbt_acq_tables::LOG2_FRAC[log_mantissa_q]);
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -337,6 +341,9 @@ module mbt_freq_interp #(
       log_operand_q   <= '0;
       log_position_q  <= '0;
       log_zero_q      <= 1'b1;
+      log_mantissa_q  <= '0;
+      log_whole_q     <= '0;
+      log_empty_q     <= 1'b1;
       log_window_q    <= '0;
       log_noise_q     <= '0;
       log_bins_q      <= '0;
@@ -376,16 +383,19 @@ module mbt_freq_interp #(
             end
           end
 
-          // Three logs through a two-stage pipe: window, noise, bins
+          // Three logs through a three-stage pipe: window, noise, bins
           IP_LOG: begin
             step_q         <= step_q + 1'b1;
             log_operand_q  <= log_operand;
             log_position_q <= leading_one(log_operand);
             log_zero_q     <= (log_operand == '0);
+            log_mantissa_q <= log_mantissa;
+            log_whole_q    <= log_position_q;
+            log_empty_q    <= log_zero_q;
             case (step_q)
-              3'd1: log_window_q <= log_value;
-              3'd2: log_noise_q <= log_value;
-              3'd3: begin
+              3'd2: log_window_q <= log_value;
+              3'd3: log_noise_q <= log_value;
+              3'd4: begin
                 log_bins_q <= (noise_bins_i > 0) ? log_value : '0;
                 state_q    <= IP_METRIC;
               end
