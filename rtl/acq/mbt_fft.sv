@@ -346,9 +346,10 @@ module mbt_fft #(
   // that no twiddle bit drives more than one piece array.
   (* keep *)twiddle_t                    twiddle_q     [DATA_PIECES];
   (* keep *)logic signed    [  TW_W-1:0] cos_copy_q    [DATA_PIECES];
-  // A copy of the point in the multiplier feeds the second pair of products,
-  // which halves the load on every data bit
-  (* keep *)bf2_t                        feed_copy_q;
+  // The point in the multiplier is held in one copy for each pair of
+  // products and twiddle chunk, so every data bit drives one short array
+  localparam int unsigned FEED_COPIES = 3;
+  (* keep *) bf2_t feed_q[2][FEED_COPIES];
 
   // Twiddle exponent for output point p: d(p) x base, d = (0, 2, 1, 3)
   function automatic logic [9:0] point_exponent(input logic [1:0] point, input logic [7:0] base);
@@ -383,7 +384,7 @@ module mbt_fft #(
       // The copy resets to a different value so that synthesis does not
       // merge it back into twiddle_q. The reset value is never used.
       cos_copy_q    <= '{default: '1};
-      feed_copy_q   <= '1;
+      feed_q        <= '{default: '1};
     end else begin
       // Read returns
       read_tag_q <= '{valid: run_read && !abort_i, point: slot[1:0], group: frame[7:0]};
@@ -410,16 +411,20 @@ module mbt_fft #(
 
       // Second stage, with a3 turned by -j
       if (bf2_go_q) begin
-        y_q[0].re    <= BF2_W'(a_q[0].re) + BF2_W'(a_q[1].re);
-        y_q[0].im    <= BF2_W'(a_q[0].im) + BF2_W'(a_q[1].im);
-        y_q[1].re    <= BF2_W'(a_q[0].re) - BF2_W'(a_q[1].re);
-        y_q[1].im    <= BF2_W'(a_q[0].im) - BF2_W'(a_q[1].im);
-        y_q[2].re    <= BF2_W'(a_q[2].re) + BF2_W'(a_q[3].im);
-        y_q[2].im    <= BF2_W'(a_q[2].im) - BF2_W'(a_q[3].re);
-        y_q[3].re    <= BF2_W'(a_q[2].re) - BF2_W'(a_q[3].im);
-        y_q[3].im    <= BF2_W'(a_q[2].im) + BF2_W'(a_q[3].re);
-        feed_copy_q.re <= BF2_W'(a_q[0].re) + BF2_W'(a_q[1].re);
-        feed_copy_q.im <= BF2_W'(a_q[0].im) + BF2_W'(a_q[1].im);
+        y_q[0].re <= BF2_W'(a_q[0].re) + BF2_W'(a_q[1].re);
+        y_q[0].im <= BF2_W'(a_q[0].im) + BF2_W'(a_q[1].im);
+        y_q[1].re <= BF2_W'(a_q[0].re) - BF2_W'(a_q[1].re);
+        y_q[1].im <= BF2_W'(a_q[0].im) - BF2_W'(a_q[1].im);
+        y_q[2].re <= BF2_W'(a_q[2].re) + BF2_W'(a_q[3].im);
+        y_q[2].im <= BF2_W'(a_q[2].im) - BF2_W'(a_q[3].re);
+        y_q[3].re <= BF2_W'(a_q[2].re) - BF2_W'(a_q[3].im);
+        y_q[3].im <= BF2_W'(a_q[2].im) + BF2_W'(a_q[3].re);
+        for (int unsigned p = 0; p < 2; p++) begin
+          for (int unsigned k = 0; k < FEED_COPIES; k++) begin
+            feed_q[p][k].re <= BF2_W'(a_q[0].re) + BF2_W'(a_q[1].re);
+            feed_q[p][k].im <= BF2_W'(a_q[0].im) + BF2_W'(a_q[1].im);
+          end
+        end
         feed_group_q <= bf2_group_q;
         twiddle_q    <= '{default: twiddle_lookup(twiddle_index('0))};
         cos_copy_q   <= '{default: twiddle_lookup(twiddle_index('0)).cos_value};
@@ -437,7 +442,11 @@ module mbt_fft #(
       // and not a four-way select of its data
       if (!bf2_go_q && feed_active_q && !abort_i) begin
         y_q <= '{y_q[1], y_q[2], y_q[3], y_q[0]};
-        feed_copy_q <= y_q[1];
+        for (int unsigned p = 0; p < 2; p++) begin
+          for (int unsigned k = 0; k < FEED_COPIES; k++) begin
+            feed_q[p][k] <= y_q[1];
+          end
+        end
       end
 
       // Four points into the multiplier, one per clock
@@ -470,8 +479,6 @@ module mbt_fft #(
   localparam int unsigned LEVELS = 6;
   localparam int LEVEL_TERMS[LEVELS+1] = '{18, 12, 8, 6, 4, 3, 2};
 
-  bf2_t feed_y;
-  assign feed_y = y_q[0];
 
   // Piece d of the data times chunk k of the twiddle, signed in the top pieces
   function automatic logic signed [PP_W-1:0] piece_product(
@@ -586,10 +593,12 @@ module mbt_fft #(
       pp_tag_q <= '{valid: feed_active_q && !abort_i, point: feed_point_q, group: feed_group_q};
       for (int unsigned d = 0; d < DATA_PIECES; d++) begin
         for (int unsigned k = 0; k < TW_PIECES; k++) begin
-          pp_q[0][d*TW_PIECES+k] <= piece_product(feed_y.re, twiddle_q[d].cos_value, d, k);
-          pp_q[1][d*TW_PIECES+k] <= piece_product(feed_y.im, twiddle_q[d].sin_value, d, k);
-          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_copy_q.im, cos_copy_q[d], d, k);
-          pp_q[3][d*TW_PIECES+k] <= piece_product(feed_copy_q.re, twiddle_q[d].neg_sin_value, d, k);
+          pp_q[0][d*TW_PIECES+k] <= piece_product(feed_q[0][k].re, twiddle_q[d].cos_value, d, k);
+          pp_q[1][d*TW_PIECES+k] <= piece_product(feed_q[0][k].im, twiddle_q[d].sin_value, d, k);
+          pp_q[2][d*TW_PIECES+k] <= piece_product(feed_q[1][k].im, cos_copy_q[d], d, k);
+          pp_q[3][d*TW_PIECES+k] <= piece_product(
+              feed_q[1][k].re, twiddle_q[d].neg_sin_value, d, k
+          );
         end
       end
 
@@ -657,6 +666,8 @@ module mbt_fft #(
   `MBT_ASSERT(result_fits_im_a, full_tag_q.valid |-> full_fits[1], clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(ram_ce_known_a, ram_ce, clk_i, rst_ni)
 
-  `MBT_ASSERT(feed_copy_matches_a, feed_active_q |-> feed_copy_q == y_q[0], clk_i, rst_ni)
+  `MBT_ASSERT(feed_copies_match_a,
+              feed_active_q |-> feed_q[0][0] == y_q[0] && feed_q[1][2] == y_q[0], clk_i, rst_ni)
+  `MBT_ASSERT(feed_copy_count_a, FEED_COPIES == TW_PIECES, clk_i, rst_ni)
 
 endmodule
