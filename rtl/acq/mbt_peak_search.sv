@@ -359,19 +359,25 @@ module mbt_peak_search #(
   end
 
   // ---------------------------------------------------------------------------
-  // Line test (stages D to G)
+  // Line test (stages T to G)
   // ---------------------------------------------------------------------------
   // The sign of 256 W - ratio H - 1 decides 256 W > ratio H. The negated
   // product is the sum over the ratio's set bits of the shifted complement of
   // H, plus the ratio itself, so the minus one folds into a constant row.
-  logic [DIFF_W-1:0] row           [ROWS];
-  logic [DIFF_W-1:0] level_one     [  12];
-  logic [DIFF_W-1:0] level_two     [   8];
-  logic [DIFF_W-1:0] level_three   [   6];
-  logic [DIFF_W-1:0] level_four    [   4];
-  logic [DIFF_W-1:0] level_five    [   3];
-  logic [DIFF_W-1:0] level_six     [   2];
-  logic [DIFF_W-1:0] guard_inverse;
+  logic [  DIFF_W-1:0] row           [ROWS];
+  logic [  DIFF_W-1:0] level_one     [  12];
+  logic [  DIFF_W-1:0] level_two     [   8];
+  logic [  DIFF_W-1:0] level_three   [   6];
+  logic [  DIFF_W-1:0] level_four    [   4];
+  logic [  DIFF_W-1:0] level_five    [   3];
+  logic [  DIFF_W-1:0] level_six     [   2];
+  logic [  DIFF_W-1:0] guard_inverse;
+  logic [  DIFF_W-1:0] rows_t_q      [   6];
+  logic [WINDOW_W-1:0] window_t_q;
+  logic                valid_t_q;
+  logic                last_t_q;
+  logic                eligible_t_q;
+  logic [   BIN_W-1:0] centre_t_q;
 
   assign guard_inverse = ~DIFF_W'(guard_c_q);
 
@@ -401,7 +407,7 @@ module mbt_peak_search #(
     level_three[4] = level_two[6];
     level_three[5] = level_two[7];
     for (int unsigned g = 0; g < 2; g++) begin
-      pair = csa_diff(level_three[3*g], level_three[3*g+1], level_three[3*g+2]);
+      pair = csa_diff(rows_t_q[3*g], rows_t_q[3*g+1], rows_t_q[3*g+2]);
       level_four[2*g] = pair[2*DIFF_W-1:DIFF_W];
       level_four[2*g+1] = pair[DIFF_W-1:0];
     end
@@ -456,6 +462,12 @@ module mbt_peak_search #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rows_t_q       <= '{default: '0};
+      window_t_q     <= '0;
+      valid_t_q      <= 1'b0;
+      last_t_q       <= 1'b0;
+      eligible_t_q   <= 1'b0;
+      centre_t_q     <= '0;
       diff_sum_d_q   <= '0;
       diff_carry_d_q <= '0;
       window_d_q     <= '0;
@@ -485,14 +497,24 @@ module mbt_peak_search #(
       eligible_g_q   <= 1'b0;
       centre_g_q     <= '0;
     end else begin
-      valid_d_q <= valid_c_q && !abort_i;
-      last_d_q  <= last_c_q && !abort_i;
+      // The carry-save tree is registered after its third level
+      valid_t_q <= valid_c_q && !abort_i;
+      last_t_q  <= last_c_q && !abort_i;
       if (valid_c_q) begin
+        rows_t_q     <= level_three;
+        window_t_q   <= window_c_q;
+        eligible_t_q <= eligible_c_q;
+        centre_t_q   <= centre_c_q;
+      end
+
+      valid_d_q <= valid_t_q && !abort_i;
+      last_d_q  <= last_t_q && !abort_i;
+      if (valid_t_q) begin
         diff_sum_d_q   <= level_six[0];
         diff_carry_d_q <= level_six[1];
-        window_d_q     <= window_c_q;
-        eligible_d_q   <= eligible_c_q;
-        centre_d_q     <= centre_c_q;
+        window_d_q     <= window_t_q;
+        eligible_d_q   <= eligible_t_q;
+        centre_d_q     <= centre_t_q;
       end
 
       valid_e_q <= valid_d_q && !abort_i;
@@ -543,7 +565,8 @@ module mbt_peak_search #(
 
   // Bins arrive every other clock and the flush keeps that cadence, so the
   // window of centre c has moved on by SETTLE_SHIFTS bins when this stage
-  // runs. S(c+i) then sits at tap SETTLE_SHIFTS + lag + M - i.
+  // runs, ten clocks after bin c + M + lag is offered. S(c+i) then sits at tap
+  // SETTLE_SHIFTS + lag + M - i.
   logic [POWER_W-1:0] capture[TAPS];
   always_comb begin
     capture = '{default: '0};
