@@ -403,7 +403,78 @@ the fractional bin are formed from the peak as before.
 
 The search holds 2(M + GAP + G) + 1 bins, the window and both guard groups,
 and decides on centre ``c`` when bin ``c + M + GAP + G`` arrives. No second
-pass reads the power RAM.
+pass reads the power RAM. The host rules in Configuration keep every guard
+bin of an eligible window inside the spectrum.
+
+Choosing the line test
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let the line carry ``A`` times the noise power of one bin and sit ``delta``
+bins from the window centre. It puts ``A g(i - delta)`` into bin ``c + i``,
+where ``g`` is the Dirichlet kernel (close to ``sinc^2``). With N spectra
+averaged and every power taken in units of the noise of one bin, ``2N W`` is a
+noncentral chi-square variable with ``2N(2M + 1)`` degrees of freedom and
+noncentrality ``2N A`` times the sum of ``g`` over the window. ``2N H`` is an
+independent one with ``4NG`` degrees of freedom and noncentrality ``2N A``
+times the sum of ``g`` over the guard bins. With ``R = line_ratio / 256`` the
+probability that the window fails the test is
+
+::
+
+    P_fr = P(W <= R H) = integral of F_W(R h) f_H(h) dh,  h = 0 .. infinity
+
+where ``F_W`` is the distribution function of ``W`` and ``f_H`` the density
+of ``H``. The spill of a line past the window falls off only as
+``1 / (pi^2 d^2)``. With M = 1 and ``delta = 0.5`` the bin at ``c + 2``
+still holds 4.5% of the line, and at 125 kSPS that is almost four times the
+noise of a bin. GAP = 1 leaves that bin out, and the first guard bin then
+holds 1.6% of the line.
+
+A 40 dB-Hz line gives ``A = 81.9`` at 125 kSPS and ``A = 10.24`` at 1 MSPS.
+For M = 1 the expression gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop rate, N
+     - GAP, G, ``line_ratio``
+     - ``delta`` = 0
+     - ``delta`` = 0.25
+     - ``delta`` = 0.5
+   * - 125 kSPS, 1
+     - 1, 3, ``0x0400`` (4.0)
+     - 3.0e-4
+     - 5.8e-3
+     - 4.4e-2
+   * - 1 MSPS, 8
+     - 1, 3, ``0x0140`` (1.25)
+     - 1.8e-3
+     - 7.6e-3
+     - 3.0e-2
+   * - 1 MSPS, 8
+     - 1, 3, ``0x0180`` (1.5)
+     - 2.3e-2
+     - 6.5e-2
+     - 1.7e-1
+
+The first two rows are the recommended settings for the two configurations.
+The figures are for the window centred on the bin nearest the line. The
+neighbouring windows that also hold the line are eligible on their own, so a
+line is lost from a spectrum less often than the table says. A failure in a
+sweep step only costs that step. A failure in a verification rejects the
+line and puts it on the exclusion list, so the verification figure is the
+one that counts, and ``line_ratio`` is kept low for that reason.
+
+The test removes most, but not all, hump edges. Take a flat hump well above
+the floor and a window just inside its edge. The inner guard bins hold hump
+power and the outer ones floor power, so ``W / H`` is near ``(2M + 1) / G``,
+which is 1 for M = 1 and G = 3. Its spread comes from the hump's own noise:
+``W / (W + H)`` follows a beta distribution with parameters ``(2M + 1) N`` and
+``GN``. The edge window then passes with probability at most 0.058 at
+125 kSPS with ``line_ratio = 4.0`` and 0.22 at 1 MSPS with 1.25 (the floor
+power in the outer guard bins only lowers these). At 1 MSPS with 8 spectra a
+40 dB-Hz line stands only about 10 dB above a bin's noise, which leaves no
+ratio that both keeps the line and rejects the edge with a wide margin.
 
 Thresholds
 ----------
@@ -744,14 +815,14 @@ Budgets
    * - Accumulation pass
      - 2,057 (two per bin plus 9 of latency)
    * - Peak search after the last bin
-     - 5
+     - 11
    * - Decision (noise, three logs, metric)
-     - 10
+     - 11
    * - Fractional bin (noise density divide, subtraction, weighted sums,
        scaling, divide)
      - about 170
    * - Planning the next sweep or sideband step
-     - 4, plus 4 for every sideband step skipped outside the span
+     - 5, plus 5 for every sideband step skipped outside the span
    * - Offset product for an NCO write
      - 32
    * - Handover wait before ``VERIFIED``
