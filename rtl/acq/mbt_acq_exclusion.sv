@@ -91,11 +91,13 @@ module mbt_acq_exclusion
   // Ranges in bins of the current spectrum. The list and the NCO offset change
   // at least a capture before the peak search reads the ranges, so two
   // register stages cost nothing.
-  logic signed [EXCL_W-1:0] excl_centre_q[RANGES];
-  logic signed [EXCL_W-1:0] excl_lo_q    [RANGES];
-  logic signed [EXCL_W-1:0] excl_hi_q    [RANGES];
-  logic signed [EXCL_W-1:0] below_dc_q;
-  logic signed [EXCL_W-1:0] above_dc_q;
+  logic signed [  EXCL_W-1:0] excl_centre_q[RANGES];
+  logic signed [  EXCL_W-1:0] excl_lo_q    [RANGES];
+  logic signed [  EXCL_W-1:0] excl_hi_q    [RANGES];
+  logic signed [  EXCL_W-1:0] below_dc_q;
+  // Local copy of the NCO offset, which drives many subtractors in the unit
+  (* keep *)logic signed [OFFSET_W-1:0] nco_local_q;
+  logic signed [  EXCL_W-1:0] above_dc_q;
 
   // The DC bin goes in with the half-width, so every stage adds two terms
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,13 +107,15 @@ module mbt_acq_exclusion
       excl_hi_q     <= '{default: '0};
       below_dc_q    <= '0;
       above_dc_q    <= '0;
+      nco_local_q   <= '0;
     end else begin
-      below_dc_q <= EXCL_W'(DC_BIN) - EXCL_W'(excl_bins_i);
-      above_dc_q <= EXCL_W'(DC_BIN) + EXCL_W'(excl_bins_i);
+      nco_local_q <= nco_offset_i;
+      below_dc_q  <= EXCL_W'(DC_BIN) - EXCL_W'(excl_bins_i);
+      above_dc_q  <= EXCL_W'(DC_BIN) + EXCL_W'(excl_bins_i);
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_offset_i);
+        excl_centre_q[e] <= EXCL_W'(excl_q[e].offset) - EXCL_W'(nco_local_q);
       end
-      excl_centre_q[ENTRIES] <= EXCL_W'(best_line_i) - EXCL_W'(nco_offset_i);
+      excl_centre_q[ENTRIES] <= EXCL_W'(best_line_i) - EXCL_W'(nco_local_q);
       for (int unsigned e = 0; e < RANGES; e++) begin
         excl_lo_q[e] <= excl_centre_q[e] + below_dc_q;
         excl_hi_q[e] <= excl_centre_q[e] + above_dc_q;

@@ -101,6 +101,8 @@ module mbt_acq_plan
   logic signed [  OFFSET_W:0] move_side_q;
   logic signed [  OFFSET_W:0] move_best_q;
   logic        [ INDEX_W-1:0] plan_side_distance;
+  // Local copy of the NCO offset, which drives many subtractors in the unit
+  (* keep *)logic signed [OFFSET_W-1:0] nco_local_q;
 
   // The step is added whether or not it is taken, and the choice is made after
   // the register, which keeps the direction bit out of the adder
@@ -136,7 +138,10 @@ module mbt_acq_plan
       move_next_q          <= '0;
       move_side_q          <= '0;
       move_best_q          <= '0;
+      nco_local_q          <= '0;
     end else begin
+      nco_local_q <= nco_offset_i;
+
       // Compare and step add
       plan_last_q <= last_step;
       plan_index_q <= next_index;
@@ -181,14 +186,14 @@ module mbt_acq_plan
       move_next_q <= $signed(
           (OFFSET_W + 1)'(plan_offset_q)
       ) - $signed(
-          (OFFSET_W + 1)'(nco_offset_i)
+          (OFFSET_W + 1)'(nco_local_q)
       );
       move_side_q <= $signed(
           (OFFSET_W + 1)'(plan_side_offset_q)
       ) - $signed(
-          (OFFSET_W + 1)'(nco_offset_i)
+          (OFFSET_W + 1)'(nco_local_q)
       );
-      move_best_q <= $signed((OFFSET_W + 1)'(best_line_i)) - $signed((OFFSET_W + 1)'(nco_offset_i));
+      move_best_q <= $signed((OFFSET_W + 1)'(best_line_i)) - $signed((OFFSET_W + 1)'(nco_local_q));
     end
   end
 
