@@ -820,7 +820,7 @@ Budgets
      - 11
    * - Fractional bin (noise density divide, subtraction, weighted sums,
        scaling, divide)
-     - about 170
+     - about 262
    * - Planning the next sweep or sideband step
      - 5, plus 5 for every sideband step skipped outside the span
    * - Offset product for an NCO write
@@ -839,9 +839,12 @@ Divider
 ``mbt_divider`` is an unsigned restoring divider with parameters
 ``DIVIDEND_W`` and ``DIVISOR_W``. ``start_i`` is accepted when ``busy_o`` is
 low. The quotient (``DIVIDEND_W`` bits) and remainder are valid when
-``done_o`` pulses and hold until the next start. Each quotient bit takes
-``ceil((DIVISOR_W + 1) / 24)`` clocks, because the trial subtraction is split
-into 24-bit chunks, so a divide takes that times ``DIVIDEND_W`` clocks plus
-one. A divisor of 0 gives a quotient of all ones and the dividend as the
-remainder. The acquisition unit uses 46-bit dividends and 20-bit divisors (47
-clocks), once for the noise density and once for the fraction.
+``done_o`` pulses and hold until the next start. The trial value and the
+divisor rotate through one adder a chunk of at most 24 bits at a time, and
+the choice between the difference and the restored value is made in the clock
+after the last chunk. Each quotient bit therefore takes
+``ceil((DIVISOR_W + 1) / 24) + 1`` clocks, and a divide takes that times
+``DIVIDEND_W`` clocks plus one. A divisor of 0 gives a quotient of all ones
+and the dividend as the remainder. The acquisition unit uses 46-bit dividends
+and 20-bit divisors (2 clocks per bit, 93 clocks), once for the noise density
+and once for the fraction.
