@@ -100,6 +100,20 @@ def response(generator, hb_count, fir_decim, coef, fractions, ratio=None, sets=1
     return test
 
 
+def write_arbitration(generator, hb_count, fir_decim, sets):
+    """Halfbands 2 to 6 at R = 16 with every instant in a burst.
+
+    A pass of halfband 4 or above starts in the clock in which the last output word of the
+    pass before it arrives, and a halfband 1 word for the same bank arrives inside its first
+    reads, so both write buffers wait at once. With H = 3 this never happens.
+    """
+    test = Test(hb_count, fir_decim, dc.design_fir(fir_decim, generator, skew=300), ratio=16)
+    instants = random_instants(generator, sets * test.decimation + 3, sigma=2.0**21)
+    test.stream = stream_from(instants, test.ratio, pacing(generator, test.ratio, "burst"))
+    test.info["pacing"] = "burst"
+    return test
+
+
 def make_tests():
     tests = {}
     for hb_count in (0, 1, 2, 6):
@@ -116,6 +130,8 @@ def make_tests():
                                                 ratio=150)
     tests["resp_prog"] = lambda g: response(g, 0, 4, dc.design_fir(4), [0.01, 0.03, -0.07, 0.16],
                                             ratio=80)
+    tests["write_arbitration"] = lambda g: write_arbitration(g, 6, 1, 60)
+    tests["write_arbitration_h4"] = lambda g: write_arbitration(g, 4, 2, 60)
     tests["resp_chain"] = lambda g: response(g, 6, 8, dc.design_fir(8), [0.0002, -0.0007, 0.0011,
                                                                          0.004], ratio=16, sets=70)
     return tests

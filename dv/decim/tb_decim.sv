@@ -112,6 +112,28 @@ module tb_decim;
     end
   end
 
+  // Write arbitration of halfbands 2 to 6
+  // Line coverage cannot tell one waiting write from two, so we probe the engine's write
+  // buffers (source 0 from halfband 1, source 1 its own output) and count the clocks in
+  // which both wait for one bank, and those in which that bank is free and source 0 goes first.
+  wire [1:0] engine_pending = u_dut.u_halfband.pending_q;
+  wire engine_bank0 = u_dut.u_halfband.pending_at_q[0].bank;
+  wire engine_bank1 = u_dut.u_halfband.pending_at_q[1].bank;
+  wire [1:0] engine_read = u_dut.u_halfband.bank_read;
+  wire writes_wait_together = &engine_pending && engine_bank0 == engine_bank1;
+  wire write_arbitrated = writes_wait_together && !engine_read[engine_bank0];
+  longint unsigned wait_together_clocks;
+  longint unsigned arbitrated_clocks;
+
+  cp_writes_wait_together: cover property (@(posedge clk) disable iff (!rst_n)
+    writes_wait_together);
+  cp_write_arbitrated: cover property (@(posedge clk) disable iff (!rst_n) write_arbitrated);
+
+  always @(posedge clk) begin
+    if (rst_n && writes_wait_together) wait_together_clocks++;
+    if (rst_n && write_arbitrated) arbitrated_clocks++;
+  end
+
   // Play one input line: idle clocks, then a sample, a flush or a flag pulse
   task automatic play();
     int count;
@@ -176,6 +198,8 @@ module tb_decim;
     sets_checked = 0;
     sets_expected = 0;
     cycle = 0;
+    wait_together_clocks = 0;
+    arbitrated_clocks = 0;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
@@ -212,11 +236,17 @@ module tb_decim;
     end
 
     $fclose(set_log);
+    $display("ARBITRATION: %0d clocks with both writes waiting for one bank, %0d on a free bank",
+             wait_together_clocks, arbitrated_clocks);
     $display("%s: %0d cycles, %0d sets, %0d checked of %0d expected, %0d errors", test_name, cycle,
              sets_seen, sets_checked, sets_expected, errors);
     if (sets_checked != sets_expected || sets_seen != sets_expected) begin
       $display("ERROR: %0d sets seen, %0d checked, %0d expected", sets_seen, sets_checked,
                sets_expected);
+      errors++;
+    end
+    if ($test$plusargs("expect_arbitration") && arbitrated_clocks == 0) begin
+      $display("ERROR: the write buffers never waited together for a free bank");
       errors++;
     end
     if (errors == 0 && sets_checked > 0) $display("TEST PASSED");
