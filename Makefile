@@ -16,7 +16,7 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants mutants-equiv coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants mutants-assert mutants-equiv coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -75,6 +75,10 @@ coverage:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+# Faults in the halfband engine that must each fire one named rate assertion, outside CI
+mutants-assert:
+	$(PYTHON) dv/mutants/run_mutants.py --assertion-faults
 
 # Surviving planted faults proved equivalent, each proof also run on faults
 # that are not equivalent, which it must reject

@@ -46,19 +46,27 @@ def run(row):
     return row, state, time.time() - start
 
 
-def run_copy(row):
-    copy = WORK / row["id"]
+def run_faulty(row, work):
+    """Copy the tree, apply the row and run its test; None if the line is gone."""
+    copy = work / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     for part in ("rtl", "dv"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
     if not apply(copy, row):
-        return row, "LINE GONE"
+        return copy, None
     select = [] if row["test"] == "*" else ["--test", row["test"]]
     result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"]] + select
                             + ["--jobs", "2", "--timeout", "600", "--quick-build"],
                             cwd=copy, env=CACHE_ENV, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True)
     (copy / "result.log").write_text(result.stdout)
+    return copy, result
+
+
+def run_copy(row):
+    _, result = run_faulty(row, WORK)
+    if result is None:
+        return row, "LINE GONE"
     if "build failed" in result.stdout:
         return row, "DOES NOT BUILD"
     if "wall-clock limit" in result.stdout:
@@ -68,10 +76,79 @@ def run_copy(row):
     return row, "SURVIVED"
 
 
+def read_table(path):
+    lines = [l for l in path.read_text().splitlines() if l and not l.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+
+
+def fill_cache(benches):
+    if shutil.which("ccache") and benches:
+        # The unmodified benches fill the cache before the faulty copies build
+        env = dict(CACHE_ENV, MBT_BUILD=str(WORK / "base"))
+        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--build-only",
+                                 "--quick-build"] + benches, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        print(result.stdout, end="")
+    else:
+        print("no compiler cache: every faulty copy is built from scratch")
+
+
+def run_assertion_fault(row):
+    """A row counts only when its test fails with the named assertion's own message."""
+    start = time.time()
+    copy, result = run_faulty(row, WORK.with_name("mutants_assert"))
+    if result is None:
+        return row, "LINE GONE", time.time() - start
+    if "build failed" in result.stdout:
+        return row, "DOES NOT BUILD", time.time() - start
+    if "wall-clock limit" in result.stdout:
+        return row, "NOT FIRED (wall-clock limit)", time.time() - start
+    if result.returncode == 0:
+        return row, "NOT FIRED (test passed)", time.time() - start
+    message = f"assertion {row['assertion']} failed"
+    build = Path(os.environ.get("MBT_BUILD", copy / "build"))
+    logs = sorted(build.glob(f"{row['bench']}/*/sim.log"))
+    fired = [log.parent.name for log in logs if message in log.read_text(errors="replace")]
+    if not fired:
+        others = sorted({line.strip() for log in logs for line in log.read_text(errors="replace")
+                         .splitlines() if "assertion " in line and " failed" in line})
+        seen = f": {others[0]}" if others else ""
+        return row, f"NOT FIRED (test failed otherwise{seen})", time.time() - start
+    return row, f"FIRED in {', '.join(fired)}", time.time() - start
+
+
+def assertion_faults(table, only):
+    rows = read_table(table)
+    if only:
+        wanted = set(only.split(","))
+        unknown = wanted - {r["id"] for r in rows}
+        if unknown:
+            print(f"no row {', '.join(sorted(unknown))} in {table.name}")
+            return 1
+        rows = [r for r in rows if r["id"] in wanted]
+    print(f"{len(rows)} assertion faults from {table.name}")
+    fill_cache(sorted({r["bench"] for r in rows}))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+        results = list(pool.map(run_assertion_fault, rows))
+    bad = 0
+    for row, state, seconds in results:
+        if not state.startswith("FIRED"):
+            bad += 1
+        print(f"{row['id']} {row['assertion']:26s} {state}  {row['file']}:{row['line']}  "
+              f"{row['test']} [{seconds:.0f} s]")
+    print(f"{len(results) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="rows to run, for example M25,M26, enabled or not")
+    parser.add_argument("--assertion-faults", action="store_true",
+                        help="run assertion_faults.tsv, whose rows must each fire their assertion")
     opts = parser.parse_args()
+    if opts.assertion_faults:
+        return assertion_faults(HERE / "assertion_faults.tsv", opts.only)
 
     lines = [l for l in (HERE / "mutants.tsv").read_text().splitlines() if l and not l.startswith("#")]
     header = lines[0].split("\t")
@@ -106,16 +183,7 @@ def main():
         print(f"{len(chosen)} of {len(rows)} planted faults selected")
     else:
         print(f"{len(chosen)} of {len(rows)} planted faults belong to units whose own tests pass")
-    benches = sorted({r["bench"] for r in chosen})
-    if shutil.which("ccache") and benches:
-        # The unmodified benches fill the cache before the faulty copies build
-        env = dict(CACHE_ENV, MBT_BUILD=str(WORK / "base"))
-        result = subprocess.run([sys.executable, str(ROOT / "dv" / "run.py"), "--build-only",
-                                 "--quick-build"] + benches, cwd=ROOT, env=env, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True)
-        print(result.stdout, end="")
-    else:
-        print("no compiler cache: every faulty copy is built from scratch")
+    fill_cache(sorted({r["bench"] for r in chosen}))
     bad = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
