@@ -187,6 +187,7 @@ class Holdover:
         self.fresh = True
         self.seeded = True
         self.lock_flag = False
+        self.owner_flag = False
 
     def tick(self, label, freq, rate, locked, loop_rate=None, owned=True):
         """One tick. loop_rate is the value of the last loop_rate_valid pulse up to this tick,
