@@ -601,6 +601,31 @@ def main():
                           and result["owner"] not in COUNTING_OWNERS,
                           f"interval {k} is not a weak loop interval with its result after the stop")
             report.expect(not updates[k]["low"], f"update {k}: a result after the stop counted")
+    elif args.test in ("seed_owned_interval", "seed_after_interval"):
+        size = 1 << interval_log2
+        k = truth["faded"] // size
+        reseed = truth["reseed"]
+        loss_thresh = model.signed(settings["loss_thresh"], 16)
+        if k >= len(updates) or k >= len(expected_updates):
+            report.fail(f"no update for interval {k}")
+        else:
+            states = {samples[n]["state"] for n in range(k * size, (k + 1) * size)}
+            weak = expected_results[k]["no_signal"] or expected_results[k]["cn0"] < loss_thresh
+            counts = expected_updates[k]["owned"]
+            print(f"{args.test}: interval {k} in states "
+                  f"{sorted(STATE_NAMES[state] for state in states)}, seed at sample {reseed}, "
+                  f"C/N0 {expected_results[k]['cn0'] / 256:.1f} dB-Hz, counts in the model "
+                  f"{counts}, low {updates[k]['low']}, loss {updates[k]['loss']}, "
+                  f"{len(entered)} HOLDOVER entries")
+            report.expect(states <= set(OWNING_STATES[:2]),
+                          f"interval {k} leaves FLL and PLL")
+            report.expect(samples[reseed]["seed"], f"no seed at sample {reseed}")
+            report.expect(weak, f"interval {k} is not below the loss threshold")
+            report.expect(updates[k]["low"] == counts and updates[k]["loss"] == counts,
+                          f"update {k}: low {updates[k]['low']}, loss {updates[k]['loss']}, "
+                          f"model {counts}")
+            report.expect(bool(entered) == counts,
+                          f"{len(entered)} HOLDOVER entries, model {int(counts)} or more")
     elif args.test in ("rate_third", "rate_second"):
         check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:

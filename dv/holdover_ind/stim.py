@@ -334,6 +334,28 @@ def owner_interval(seed, rng):
     return settings, scenario, {"mixed": [search_seed, host_seed], "stopped": stopped}
 
 
+def seeded_fade(seed, rng, offset):
+    # A faded interval spent wholly in the loops, with a seed event that takes PLL back to
+    # FLL, so the owner never leaves the loops. The seed tick is the tick after the event.
+    # It clears the owner flag of its interval, so with a loss count of 1 the faded
+    # interval sends the strong carrier to HOLDOVER only if the seed tick lies after it.
+    settings, scenario = tracked(seed, rng, 14 * 1024 / 5000.0, 1000.0)
+    settings["loss_count"] = 1
+    interval = 1 << settings["interval_log2"]
+    faded = 8 * interval
+    scenario.fade_db[faded:faded + interval] = -40.0
+    scenario.events[faded + offset] = 1
+    return settings, scenario, {"faded": faded, "reseed": faded + offset}
+
+
+def seed_owned_interval(seed, rng):
+    return seeded_fade(seed, rng, 512)
+
+
+def seed_after_interval(seed, rng):
+    return seeded_fade(seed, rng, 1023)
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -352,6 +374,8 @@ TESTS = {
     "rate_second": rate_second,
     "stop_in_hold": stop_in_hold,
     "owner_interval": owner_interval,
+    "seed_owned_interval": seed_owned_interval,
+    "seed_after_interval": seed_after_interval,
 }
 
 
