@@ -41,6 +41,17 @@ Benches
        stage and of the chain against ``scipy.signal.freqz``; saturation of
        every stage; rounding ties; flush in mid-stream, and a flush and a
        reset in mid-traffic with halfbands 2 to 6 running from their RAM.
+       ``write_arbitration`` (H = 6, D = 1) and ``write_arbitration_h4``
+       (H = 4, D = 2) run R = 16 with every instant in a burst, bit-exact,
+       and fail unless both write buffers of the halfband engine wait for one
+       free bank at least once (with H = 3 that burst schedule never does
+       this). The cover points ``cp_writes_wait_together`` and
+       ``cp_write_arbitrated`` count those clocks, because line coverage
+       cannot tell one waiting write from two. They read the engine's write buffers by their internal names. The
+       faults of ``dv/mutants/assertion_faults.tsv`` (``make
+       mutants-assert``, outside CI) were planted on engine lines read for the
+       purpose, and each must fire its own rate assertion by name in
+       ``write_arbitration``.
    * - ``track``
      - ``mbt_track``, ``mbt_agc``
      - FLL pull-in, handover, second-order lock, continuous first write after
@@ -85,6 +96,9 @@ Benches
        its load is written, and the first qualifying interval
        after the lock dwell, counted from the end of the handover, with the
        rate of the third-order loop or the seed, against the held-rate bound.
+       A faded interval spent wholly in FLL and PLL does not count when its
+       seed tick lies inside it (``seed_owned_interval``), and does count when
+       the seed tick is the first tick after it (``seed_after_interval``).
        The reduced sequencer raises ``locked_i`` as :doc:`control` describes,
        with the handover end taken a fixed number of loop samples after PLL
        entry.
