@@ -129,9 +129,18 @@ module tb_decim;
     writes_wait_together);
   cp_write_arbitrated: cover property (@(posedge clk) disable iff (!rst_n) write_arbitrated);
 
+  // The order does not change any set, so only this probe can see it
   always @(posedge clk) begin
     if (rst_n && writes_wait_together) wait_together_clocks++;
-    if (rst_n && write_arbitrated) arbitrated_clocks++;
+    if (rst_n && write_arbitrated) begin
+      arbitrated_clocks++;
+      if (u_dut.u_halfband.write_taken != 2'b01) begin
+        if (errors < 20)
+          $display("ERROR: cycle %0d: halfband 1 does not write first (writes taken %b)", cycle,
+                   u_dut.u_halfband.write_taken);
+        errors++;
+      end
+    end
   end
 
   // Play one input line: idle clocks, then a sample, a flush or a flag pulse
