@@ -47,10 +47,12 @@ Benches
        free bank at least once (with H = 3 that burst schedule never does
        this). The cover points ``cp_writes_wait_together`` and
        ``cp_write_arbitrated`` count those clocks, because line coverage
-       cannot tell one waiting write from two. They read the engine's write buffers by their internal names. The
-       faults of ``dv/mutants/assertion_faults.tsv`` (``make
-       mutants-assert``, outside CI) were planted on engine lines read for the
-       purpose, and each must fire its own rate assertion by name in
+       cannot tell one waiting write from two. In each such clock the bench
+       also checks that the word from halfband 1 is written first, an order
+       that changes no set. The probes read the engine's write buffers by
+       their internal names. The faults of ``dv/mutants/assertion_faults.tsv``
+       (``make mutants-assert``, outside CI) were planted on engine lines read
+       for the purpose, and each must fire its own rate assertion by name in
        ``write_arbitration``.
    * - ``track``
      - ``mbt_track``, ``mbt_agc``
