@@ -140,8 +140,9 @@ module mbt_nco
   // Skewed write and valid
   // ---------------------------------------------------------------------------
   logic [     2:1] valid_pos_q;
-  logic [     2:1] freq_write_pos_q;
+  logic            freq_add_pos_q;
   logic [     2:1] freq_load_pos_q;
+  logic [F1_W-1:0] freq_offset_1_q;
   logic            rate_write_pos_q;
   logic            rate_load_pos_q;
   logic [F1_W-1:0] freq_value_1_q;
@@ -149,11 +150,14 @@ module mbt_nco
   logic [F2_W-1:0] freq_value_2_q;
   logic [R1_W-1:0] rate_value_1_q;
 
+  // The middle chunk's add value is gated here, a clock early, so the write
+  // decode stays off the chunk's carry-save add.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_pos_q         <= '0;
-      freq_write_pos_q    <= '0;
+      freq_add_pos_q      <= 1'b0;
       freq_load_pos_q     <= '0;
+      freq_offset_1_q     <= '0;
       rate_write_pos_q    <= 1'b0;
       rate_load_pos_q     <= 1'b0;
       freq_value_1_q      <= '0;
@@ -162,8 +166,9 @@ module mbt_nco
       rate_value_1_q      <= '0;
     end else begin
       valid_pos_q         <= {valid_pos_q[1], valid_i};
-      freq_write_pos_q    <= {freq_write_pos_q[1], freq_write};
-      freq_load_pos_q     <= {freq_load_pos_q[1], freq_load};
+      freq_add_pos_q      <= freq_write & ~freq_load;
+      freq_load_pos_q     <= {freq_load_pos_q[1], freq_write & freq_load};
+      freq_offset_1_q     <= freq_write & ~freq_load ? freq_value[F0_W+:F1_W] : '0;
       rate_write_pos_q    <= rate_write;
       rate_load_pos_q     <= rate_load;
       freq_value_1_q      <= freq_value[F0_W+:F1_W];
@@ -231,8 +236,8 @@ module mbt_nco
   assign step_1   = valid_pos_q[1] ? {{(F1_W - R1_W) {rate_1_q[R1_W-1]}}, rate_1_q} : '0;
 
   assign offset_0 = port_freq & cmd_i.mode == NCO_ADD ? cmd_i.freq[F0_W-1:0] : '0;
-  assign offset_1 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_q : '0;
-  assign offset_2 = freq_write_pos_q[1] & ~freq_load_pos_q[1] ? freq_value_1_high_q : '0;
+  assign offset_1 = freq_offset_1_q;
+  assign offset_2 = freq_add_pos_q ? freq_value_1_high_q : '0;
 
   // Low chunk: one carry-save level, then a prefix add
   logic [F0_W-1:0] freq_0_level_sum;
@@ -341,7 +346,7 @@ module mbt_nco
         freq_carry_1_q <= freq_0_sum[F0_W+:2];
       end
 
-      if (freq_write_pos_q[1] & freq_load_pos_q[1]) begin
+      if (freq_load_pos_q[1]) begin
         freq_1_q           <= freq_value_1_q;
         freq_carry_2_q     <= '0;
         freq_carry_2_add_q <= 1'b0;
@@ -351,7 +356,7 @@ module mbt_nco
         freq_carry_2_add_q <= freq_1_add_carry;
       end
 
-      if (freq_write_pos_q[2] & freq_load_pos_q[2]) begin
+      if (freq_load_pos_q[2]) begin
         freq_2_q <= freq_value_2_q;
       end else begin
         freq_2_q <= freq_2_sum;
@@ -368,14 +373,29 @@ module mbt_nco
   logic        [  ACC_W:0] acc_0_sum;
   phase_word_t             phase_word_q;
 
-  logic        [ACC_W-1:0] acc_1_sum;
-  logic        [ACC_W-1:0] theta_high;
-  logic                    unused_acc_1_carry;
-  logic                    unused_theta_carry;
+  // The accumulator adds gate the frequency with their own copies of the
+  // valid flags, kept apart from the rest of the valid fan-out.
+  (* keep *)logic                    acc_0_valid_q;
+  (* keep *)logic                    acc_1_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_0_valid_q <= 1'b0;
+      acc_1_valid_q <= 1'b0;
+    end else begin
+      acc_0_valid_q <= valid_i;
+      acc_1_valid_q <= valid_pos_q[1];
+    end
+  end
+
+  logic [ACC_W-1:0] acc_1_sum;
+  logic [ACC_W-1:0] theta_high;
+  logic             unused_acc_1_carry;
+  logic             unused_theta_carry;
 
   mbt_prefix_add u_acc_0_add (
       .a_i    (acc_0_q),
-      .b_i    (valid_pos_q[1] ? freq_1_q : F1_W'(0)),
+      .b_i    (acc_0_valid_q ? freq_1_q : F1_W'(0)),
       .carry_i(1'b0),
       .sum_o  (acc_0_sum[ACC_W-1:0]),
       .carry_o(acc_0_sum[ACC_W])
@@ -383,7 +403,7 @@ module mbt_nco
 
   mbt_prefix_add u_acc_1_add (
       .a_i    (acc_1_q),
-      .b_i    (valid_pos_q[2] ? freq_2_q : F2_W'(0)),
+      .b_i    (acc_1_valid_q ? freq_2_q : F2_W'(0)),
       .carry_i(acc_carry_q),
       .sum_o  (acc_1_sum),
       .carry_o(unused_acc_1_carry)
@@ -600,6 +620,8 @@ module mbt_nco
   `MBT_ASSERT(clamp_hit_pulse_a, status_o.clamp_hit |-> $past(clamp_apply, 4), clk_i, rst_ni)
 
   `MBT_ASSERT_KNOWN(theta_known_a, theta_o, clk_i, rst_ni)
+  `MBT_ASSERT(acc_valid_copy_a, acc_0_valid_q == valid_pos_q[1] && acc_1_valid_q == valid_pos_q[2],
+              clk_i, rst_ni)
 
   `MBT_COVER(clamp_hi_c, clamp_apply && trip_hi_q, clk_i, rst_ni)
   `MBT_COVER(clamp_lo_c, clamp_apply && !trip_hi_q, clk_i, rst_ni)
