@@ -32,10 +32,8 @@ module mbt_coherent_sum
   logic                         high_pending_q;
   logic                         first_q;
   logic                         last_q;
-  logic                         carry_re_q;
-  logic                         carry_im_q;
-  logic                         sign_re_q;
-  logic                         sign_im_q;
+  logic        [    HIGH_W-1:0] step_re_q;
+  logic        [    HIGH_W-1:0] step_im_q;
   logic        [     LOW_W-1:0] low_re_q;
   logic        [     LOW_W-1:0] low_im_q;
   logic        [    HIGH_W-1:0] high_re_q;
@@ -80,6 +78,16 @@ module mbt_coherent_sum
     end
   end
 
+  // The high chunk adds the sample's sign extension and the low carry, which
+  // come to -1, 0 or +1. That step is formed with the low chunk, so the high
+  // chunk is a plain two-input add.
+  function automatic logic [HIGH_W-1:0] high_step(logic sign, logic carry);
+    if (sign && !carry) begin
+      return '1;
+    end
+    return HIGH_W'(!sign && carry);
+  endfunction
+
   // Low chunk
   logic [LOW_W-1:0] low_sum_re;
   logic [LOW_W-1:0] low_sum_im;
@@ -111,23 +119,19 @@ module mbt_coherent_sum
       high_pending_q <= 1'b0;
       first_q        <= 1'b0;
       last_q         <= 1'b0;
-      carry_re_q     <= 1'b0;
-      carry_im_q     <= 1'b0;
-      sign_re_q      <= 1'b0;
-      sign_im_q      <= 1'b0;
+      step_re_q      <= '0;
+      step_im_q      <= '0;
       low_re_q       <= '0;
       low_im_q       <= '0;
     end else begin
       high_pending_q <= sample;
       if (sample) begin
-        low_re_q   <= low_sum_re;
-        low_im_q   <= low_sum_im;
-        carry_re_q <= low_carry_re;
-        carry_im_q <= low_carry_im;
-        sign_re_q  <= set_i.ch[0].re[DATA_W-1];
-        sign_im_q  <= set_i.ch[0].im[DATA_W-1];
-        first_q    <= first;
-        last_q     <= (first ? '0 : count_q) == last_count;
+        low_re_q  <= low_sum_re;
+        low_im_q  <= low_sum_im;
+        step_re_q <= high_step(set_i.ch[0].re[DATA_W-1], low_carry_re);
+        step_im_q <= high_step(set_i.ch[0].im[DATA_W-1], low_carry_im);
+        first_q   <= first;
+        last_q    <= (first ? '0 : count_q) == last_count;
       end
       if (restart_i) begin
         last_q <= 1'b0;
@@ -136,6 +140,31 @@ module mbt_coherent_sum
   end
 
   // High chunk and output
+  logic [HIGH_W-1:0] high_re;
+  logic [HIGH_W-1:0] high_im;
+  logic              unused_high_carry_re;
+  logic              unused_high_carry_im;
+
+  mbt_prefix_add #(
+      .WIDTH(HIGH_W)
+  ) u_high_re (
+      .a_i    (first_q ? '0 : high_re_q),
+      .b_i    (step_re_q),
+      .carry_i(1'b0),
+      .sum_o  (high_re),
+      .carry_o(unused_high_carry_re)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(HIGH_W)
+  ) u_high_im (
+      .a_i    (first_q ? '0 : high_im_q),
+      .b_i    (step_im_q),
+      .carry_i(1'b0),
+      .sum_o  (high_im),
+      .carry_o(unused_high_carry_im)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_re_q  <= '0;
@@ -145,10 +174,6 @@ module mbt_coherent_sum
     end else begin
       sum_o.valid <= 1'b0;
       if (high_pending_q) begin
-        logic [HIGH_W-1:0] high_re;
-        logic [HIGH_W-1:0] high_im;
-        high_re = (first_q ? '0 : high_re_q) + {HIGH_W{sign_re_q}} + HIGH_W'(carry_re_q);
-        high_im = (first_q ? '0 : high_im_q) + {HIGH_W{sign_im_q}} + HIGH_W'(carry_im_q);
         high_re_q <= high_re;
         high_im_q <= high_im;
         if (last_q && !restart_i) begin
