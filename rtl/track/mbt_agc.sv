@@ -77,7 +77,9 @@ module mbt_agc
   // Squares through one multiplier, real part first
   // The square is three 8 x 8 pieces, added on the next clock.
   localparam int unsigned HALF_W = SQUARE_W / 2;
+  localparam int unsigned CROSS_W = SQUARE_W + 1;
 
+  logic signed [  SQUARE_W-1:0] mul_next;
   logic signed [  SQUARE_W-1:0] mul_in_q;
   logic        [  SQUARE_W-1:0] square_low_q;
   logic        [  SQUARE_W-1:0] square_high_q;
@@ -88,11 +90,52 @@ module mbt_agc
   logic        [          16:0] power_low_q;
   logic        [2*SQUARE_W-1:0] power_q;
 
+  assign mul_next = detect_q[1] ? re_small_q : im_small_q;
+
+  // The cross product takes two clocks beside the operand register: its rows
+  // are reduced to two words as the operand is picked, and a prefix add
+  // resolves them on the next clock. The rows are sign-extended, so the sum
+  // modulo 2^CROSS_W is the signed product.
+  logic [ HALF_W-1:0][CROSS_W-1:0] cross_rows;
+  logic [CROSS_W-1:0]              cross_sum;
+  logic [CROSS_W-1:0]              cross_carry;
+  logic [CROSS_W-1:0]              cross_sum_q;
+  logic [CROSS_W-1:0]              cross_carry_q;
+  logic [CROSS_W-1:0]              cross_total;
+  logic                            unused_cross_carry;
+
+  for (genvar row = 0; row < HALF_W; row++) begin : g_cross_row
+    assign cross_rows[row] = mul_next[row] ? CROSS_W'($signed(
+        mul_next[SQUARE_W-1:HALF_W]
+    )) << row : '0;
+  end
+
+  mbt_carry_save_tree #(
+      .ROWS (HALF_W),
+      .WIDTH(CROSS_W)
+  ) u_cross_tree (
+      .rows_i (cross_rows),
+      .sum_o  (cross_sum),
+      .carry_o(cross_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(CROSS_W)
+  ) u_cross_add (
+      .a_i    (cross_sum_q),
+      .b_i    (cross_carry_q),
+      .carry_i(1'b0),
+      .sum_o  (cross_total),
+      .carry_o(unused_cross_carry)
+  );
+
   always_ff @(posedge clk_i) begin
-    mul_in_q <= detect_q[1] ? re_small_q : im_small_q;
+    mul_in_q <= mul_next;
+    cross_sum_q <= cross_sum;
+    cross_carry_q <= cross_carry;
     square_low_q <= mul_in_q[HALF_W-1:0] * mul_in_q[HALF_W-1:0];
     square_high_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed(mul_in_q[SQUARE_W-1:HALF_W]);
-    square_cross_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed({1'b0, mul_in_q[HALF_W-1:0]});
+    square_cross_q <= $signed(cross_total);
     square_qq <= $signed(
         {square_high_q, square_low_q}
     ) + ((2 * SQUARE_W)'(square_cross_q) <<< (HALF_W + 1));
