@@ -184,14 +184,33 @@ module mbt_cn0_est
     logic [23:0] high_b;
   } split_t;
 
-  function automatic split_t split_add(logic [BLOCK_W-1:0] a, logic [BLOCK_W-1:0] b,
+  // The low 24 bits are added in two 12-bit halves. The lower half starts a
+  // clock early, when the low chunk of the block sum is already final and
+  // only the carry into its high chunk is still on the way.
+  typedef struct packed {
+    logic [12:0] low;
+    logic [11:0] middle_a;
+    logic [11:0] middle_b;
+  } lead_t;
+
+  function automatic lead_t lead_add(logic [23:0] a, logic [23:0] b, logic subtract);
+    lead_t result;
+    logic [23:0] b_low;
+    b_low = subtract ? ~b : b;
+    result.low = {1'b0, a[11:0]} + {1'b0, b_low[11:0]} + 13'(subtract);
+    result.middle_a = a[23:12];
+    result.middle_b = b_low[23:12];
+    return result;
+  endfunction
+
+  function automatic split_t split_add(lead_t lead, logic [23:0] a_high, logic [23:0] b_high,
                                        logic subtract);
     split_t result;
-    logic [23:0] b_low;
-    b_low = subtract ? ~b[23:0] : b[23:0];
-    result.low = {1'b0, a[23:0]} + {1'b0, b_low} + 25'(subtract);
-    result.high_a = a[47:24];
-    result.high_b = subtract ? ~b[47:24] : b[47:24];
+    logic [12:0] middle;
+    middle = {1'b0, lead.middle_a} + {1'b0, lead.middle_b} + 13'(lead.low[12]);
+    result.low = {middle, lead.low[11:0]};
+    result.high_a = a_high;
+    result.high_b = subtract ? ~b_high : b_high;
     return result;
   endfunction
 
@@ -201,6 +220,7 @@ module mbt_cn0_est
     return {high, part.low[23:0]};
   endfunction
 
+  lead_t                     lead_q        [4];
   split_t                    part_q        [4];
   logic signed [BLOCK_W-1:0] whole_q       [4];
   logic signed [   SQ_W-1:0] scaled_q      [4];
@@ -226,11 +246,17 @@ module mbt_cn0_est
   end
 
   always_ff @(posedge clk_i) begin
+    if (end_pair_q[0]) begin
+      lead_q[0] <= lead_add(first_re_q[23:0], block_re[23:0], 1'b0);
+      lead_q[1] <= lead_add(first_im_q[23:0], block_im[23:0], 1'b0);
+      lead_q[2] <= lead_add(first_re_q[23:0], block_re[23:0], 1'b1);
+      lead_q[3] <= lead_add(first_im_q[23:0], block_im[23:0], 1'b1);
+    end
     if (end_pair_q[1]) begin
-      part_q[0] <= split_add(first_re_q, block_re, 1'b0);
-      part_q[1] <= split_add(first_im_q, block_im, 1'b0);
-      part_q[2] <= split_add(first_re_q, block_re, 1'b1);
-      part_q[3] <= split_add(first_im_q, block_im, 1'b1);
+      part_q[0] <= split_add(lead_q[0], first_re_q[47:24], block_re[47:24], 1'b0);
+      part_q[1] <= split_add(lead_q[1], first_im_q[47:24], block_im[47:24], 1'b0);
+      part_q[2] <= split_add(lead_q[2], first_re_q[47:24], block_re[47:24], 1'b1);
+      part_q[3] <= split_add(lead_q[3], first_im_q[47:24], block_im[47:24], 1'b1);
     end
     if (stage_q[0]) begin
       for (int i = 0; i < 4; i++) begin
@@ -383,33 +409,42 @@ module mbt_cn0_est
 
   assign last_add = add_d && last_feed_q && square_index_q[2] == 2'd3;
 
+  // The accumulators take 18-bit chunks, so each chunk add is short beside
+  // its 72-bit clear. A square never reaches 2^39, so the addend is
+  // zero-extended and the top chunks only take carries. Four chunks settle
+  // in three clocks, which the interval end sequence allows.
+  localparam int unsigned POWER_CHUNK_W = 18;
+
   logic signed [POWER_W-1:0] power_s;
   logic signed [POWER_W-1:0] power_d;
+  logic [POWER_W-1:0] power_addend;
   logic power_s_settled;
   logic power_d_settled;
 
+  assign power_addend = POWER_W'(unsigned'(square_qq));
+
   mbt_wide_acc #(
-      .CHUNK_W(24),
-      .CHUNKS (3)
+      .CHUNK_W(POWER_CHUNK_W),
+      .CHUNKS (POWER_W / POWER_CHUNK_W)
   ) u_power_s (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_s),
       .add_i    (add_s),
-      .addend_i (POWER_W'(square_qq)),
+      .addend_i (power_addend),
       .sum_o    (power_s),
       .settled_o(power_s_settled)
   );
 
   mbt_wide_acc #(
-      .CHUNK_W(24),
-      .CHUNKS (3)
+      .CHUNK_W(POWER_CHUNK_W),
+      .CHUNKS (POWER_W / POWER_CHUNK_W)
   ) u_power_d (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_d),
       .add_i    (add_d),
-      .addend_i (POWER_W'(square_qq)),
+      .addend_i (power_addend),
       .sum_o    (power_d),
       .settled_o(power_d_settled)
   );
@@ -658,6 +693,7 @@ module mbt_cn0_est
   `MBT_ASSERT(one_result_a, settle_q[2] |-> step_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(log_in_order_a, log_done |-> step_q[11] || step_q[12], clk_i, rst_ni)
   `MBT_ASSERT(feed_idle_a, stage_q[2] |-> !feeding_q, clk_i, rst_ni)
+  `MBT_ASSERT(square_positive_a, add_s || add_d |-> !square_qq[2*SQ_W-1], clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic [CN0_LATENCY-1:0] last_delay_q;
 
