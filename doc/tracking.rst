@@ -311,8 +311,8 @@ consecutive updates that pass and clears on one that fails. It stops at
 ``D >= fll_conv_dwell``. A, D and the first-sample flag are cleared when the
 mode is not ``TRK_FLL`` and on ``ctrl_i.load``.
 
-One update of A and D takes three clocks (the shifted difference, the add, and
-the test on the new A), so ``fll_converged`` moves ``FLL_STATUS_LATENCY``
+One update of A and D takes four clocks (the difference, its shift, the add,
+and the test on the new A), so ``fll_converged`` moves ``FLL_STATUS_LATENCY``
 clocks after the last set of the sum (see `Latency`_). A clear in between
 drops the update.
 
@@ -330,7 +330,7 @@ cleared on one where ``lock_metric < unlock_thresh``, both thresholds being
 Q1.15 two's complement. L and the flag are cleared whenever the mode is not
 ``TRK_PLL`` and on ``ctrl_i.load``.
 
-The detector also takes three clocks per update: the shifted difference, the
+The detector also takes four clocks per update: the difference, its shift, the
 add into L, and the threshold test on the new metric. ``lock_metric`` therefore
 moves ``LOCK_METRIC_LATENCY`` clocks after the last set of the sum and
 ``pll_locked`` one clock later (see `Latency`_).
@@ -829,9 +829,9 @@ Path                                                   Clocks
 last set of a sum to ``sum_o.valid``                   SUM_LATENCY = 2
 last set of a sum to ``nco_cmd_o.valid``               TRACK_LATENCY = 56
 ``nco_status_i`` sampled to ``nco_cmd_o.valid``        WRITE_DELAY = 27
-last set of a PLL sum to the new ``lock_metric``       LOCK_METRIC_LATENCY = 31
-last set of a PLL sum to the new ``pll_locked``        LOCK_LATENCY = 32
-last set of an FLL sum to the new ``fll_converged``    FLL_STATUS_LATENCY = 32
+last set of a PLL sum to the new ``lock_metric``       LOCK_METRIC_LATENCY = 32
+last set of a PLL sum to the new ``pll_locked``        LOCK_LATENCY = 33
+last set of an FLL sum to the new ``fll_converged``    FLL_STATUS_LATENCY = 33
 ``set_i.valid`` to ``set_o.valid`` (AGC)               AGC_LATENCY = 115
 ``sum_i.valid`` to the new gain (AGC)                  GAIN_LATENCY = 16
 =====================================================  ==========================

@@ -62,11 +62,13 @@ module mbt_fll_filter
   );
 
   // Convergence average and dwell
-  // One update takes three clocks: the shifted step, the add, and the test
-  // |A| < 8 x conv_thresh as two sign tests on the new average.
+  // One update takes four clocks: the difference, the shifted step, the add,
+  // and the test |A| < 8 x conv_thresh as two sign tests on the new average.
   logic signed [23:0] average_q;
   logic               loaded_q;
   logic signed [23:0] sample_q;
+  logic        [23:0] difference_q;
+  logic               shift_q;
   logic signed [23:0] step_q;
   logic               add_q;
   logic               test_q;
@@ -86,8 +88,8 @@ module mbt_fll_filter
   assign sample = 24'(freq_i >>> 1);
   assign bound  = 25'({conv_thresh_i, 3'd0});
 
-  // Prefix adds, because a 24-bit ripple add followed by the shifter or the
-  // sign test misses the clock
+  // Prefix adds, because a 24-bit ripple add followed by the sign test misses
+  // the clock. The shifter has a clock of its own after the difference.
   mbt_prefix_add #(
       .WIDTH(24)
   ) u_difference (
@@ -136,25 +138,32 @@ module mbt_fll_filter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      average_q <= '0;
-      loaded_q  <= 1'b0;
-      sample_q  <= '0;
-      step_q    <= '0;
-      add_q     <= 1'b0;
-      test_q    <= 1'b0;
-      dwell_q   <= '0;
+      average_q    <= '0;
+      loaded_q     <= 1'b0;
+      sample_q     <= '0;
+      difference_q <= '0;
+      shift_q      <= 1'b0;
+      step_q       <= '0;
+      add_q        <= 1'b0;
+      test_q       <= 1'b0;
+      dwell_q      <= '0;
     end else if (clear_i) begin
       average_q <= '0;
       loaded_q  <= 1'b0;
+      shift_q   <= 1'b0;
       add_q     <= 1'b0;
       test_q    <= 1'b0;
       dwell_q   <= '0;
     end else begin
-      add_q  <= average_i;
-      test_q <= add_q;
+      shift_q <= average_i;
+      add_q   <= shift_q;
+      test_q  <= add_q;
       if (average_i) begin
-        sample_q <= sample;
-        step_q   <= $signed(difference) >>> avg_shift_i;
+        sample_q     <= sample;
+        difference_q <= difference;
+      end
+      if (shift_q) begin
+        step_q <= $signed(difference_q) >>> avg_shift_i;
       end
       if (add_q) begin
         average_q <= loaded_q ? $signed(average_sum) : sample_q;
@@ -173,6 +182,6 @@ module mbt_fll_filter
   assign converged_o = dwell_q >= conv_dwell_i;
 
   `MBT_ASSERT(multipliers_aligned_a, done_o == rate_done, clk_i, rst_ni)
-  `MBT_ASSERT(average_spacing_a, average_i |-> !add_q && !test_q, clk_i, rst_ni)
+  `MBT_ASSERT(average_spacing_a, average_i |-> !shift_q && !add_q && !test_q, clk_i, rst_ni)
 
 endmodule

@@ -16,14 +16,16 @@ module mbt_lock_detect (
 
   // Average in Q2.22, so the difference below cannot overflow 24 bits
   logic signed [23:0] average_q;
+  logic        [23:0] difference_q;
+  logic               shift_q;
   logic signed [23:0] step_q;
   logic               add_q;
   logic               compare_q;
 
   assign metric_o = 16'(average_q >>> 7);
 
-  // Prefix adds, because a 24-bit ripple add with the shifter or the clear
-  // behind it misses the clock
+  // Prefix adds, because a 24-bit ripple add with the clear behind it misses
+  // the clock. The shifter has a clock of its own after the difference.
   logic [23:0] difference;
   logic [23:0] average_sum;
   logic        unused_carry_0;
@@ -49,26 +51,32 @@ module mbt_lock_detect (
       .carry_o(unused_carry_1)
   );
 
-  // One update takes three clocks: the shifted step, the add, and the
-  // threshold compare on the new metric. Each needs most of a clock, and
-  // updates are far apart.
+  // One update takes four clocks: the difference, the shifted step, the add,
+  // and the threshold compare on the new metric. Updates are far apart.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      average_q <= '0;
-      step_q    <= '0;
-      add_q     <= 1'b0;
-      compare_q <= 1'b0;
-      locked_o  <= 1'b0;
+      average_q    <= '0;
+      difference_q <= '0;
+      shift_q      <= 1'b0;
+      step_q       <= '0;
+      add_q        <= 1'b0;
+      compare_q    <= 1'b0;
+      locked_o     <= 1'b0;
     end else if (clear_i) begin
       average_q <= '0;
+      shift_q   <= 1'b0;
       add_q     <= 1'b0;
       compare_q <= 1'b0;
       locked_o  <= 1'b0;
     end else begin
-      add_q     <= update_i;
+      shift_q   <= update_i;
+      add_q     <= shift_q;
       compare_q <= add_q;
       if (update_i) begin
-        step_q <= $signed(difference) >>> avg_shift_i;
+        difference_q <= difference;
+      end
+      if (shift_q) begin
+        step_q <= $signed(difference_q) >>> avg_shift_i;
       end
       if (add_q) begin
         average_q <= $signed(average_sum);
@@ -83,7 +91,7 @@ module mbt_lock_detect (
     end
   end
 
-  `MBT_ASSERT(update_spacing_a, update_i |-> !add_q && !compare_q, clk_i, rst_ni)
+  `MBT_ASSERT(update_spacing_a, update_i |-> !shift_q && !add_q && !compare_q, clk_i, rst_ni)
   `MBT_ASSERT(average_bounded_a, average_q < 24'sd4194304 && average_q >= -24'sd4194304, clk_i,
               rst_ni)
 
