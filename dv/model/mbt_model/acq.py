@@ -211,18 +211,41 @@ def excluded_centres(exclusions, offset, excl_bins):
     return blocked
 
 
+def guard_sums(power, cfg):
+    """Guard sum H_c of every centre c, zero where the guard bins leave the spectrum."""
+    m = cfg["window_half"]
+    gap = cfg.get("guard_gap", 0)
+    bins = cfg.get("guard_bins", 0)
+    power = np.asarray(power, dtype=np.int64)
+    guard = np.zeros(POINTS, dtype=np.int64)
+    reach = m + gap + bins
+    for c in range(reach, POINTS - reach):
+        guard[c] = (np.sum(power[c - reach : c - m - gap])
+                    + np.sum(power[c + m + gap + 1 : c + reach + 1]))
+    return guard
+
+
+def line_test(window, guard, cfg):
+    if cfg.get("guard_bins", 0) == 0:
+        return True
+    return 256 * window > cfg.get("line_ratio", 0) * guard
+
+
 def peak_search(power, cfg, blocked=None):
-    """Peak centre, window sum, in-band sum and window values."""
+    """Peak centre, window sum, guard sum, in-band sum and window values."""
     m = cfg["window_half"]
     lo = cfg["inband_lo"]
     hi = cfg["inband_hi"]
     power = np.asarray(power, dtype=np.int64)
     inband = int(np.sum(power[lo : hi + 1]))
+    guard = guard_sums(power, cfg)
     best = None
     for c in range(lo + m, hi - m + 1):
         if blocked is not None and blocked[c]:
             continue
         window = int(np.sum(power[c - m : c + m + 1]))
+        if not line_test(window, int(guard[c]), cfg):
+            continue
         if best is None or window > best[1]:
             best = (c, window)
     if best is None:
@@ -231,6 +254,7 @@ def peak_search(power, cfg, blocked=None):
     return {
         "centre": c,
         "window": window,
+        "guard": int(guard[c]),
         "inband": inband,
         "values": [int(v) for v in power[c - m : c + m + 1]],
     }
@@ -240,6 +264,11 @@ def metric(peak, cfg):
     m = cfg["window_half"]
     k = cfg["inband_hi"] - cfg["inband_lo"] + 1 - (2 * m + 1)
     return log2_q8(peak["window"]) - log2_q8(peak["inband"] - peak["window"]) + log2_q8(k)
+
+
+def counts(peak):
+    """Window power above the noise density, taken in the log domain."""
+    return peak is not None and peak["window"] > 0 and peak["metric"] > 0
 
 
 def fractional_bin(peak, cfg):
@@ -338,6 +367,7 @@ class Sweep:
         self.events = []
         self.exclusions = [None] * 4
         self.offset = 0
+        self.sweep_best = 0
 
     def _write(self, mode, freq_en, rate_en, freq, rate):
         if len(self.writes) >= self.max_writes:
@@ -359,9 +389,13 @@ class Sweep:
         captures = [self.capture(write, j) for j in range(count)]
         return decide(captures, self.cfg, self.offset, self.exclusions, extra)
 
-    def _candidate(self, write, extra=None):
+    def _candidate(self, write, extra=None, sweep_step=True):
         peak = self._spectrum(write, self.cfg["n_spectra_m1"] + 1, extra)
-        if peak is not None and peak["metric"] >= self.cfg["cand_thresh"]:
+        if not counts(peak):
+            return None
+        if sweep_step:
+            self.sweep_best = max(self.sweep_best, peak["metric"])
+        if peak["metric"] >= self.cfg["cand_thresh"]:
             return peak
         return None
 
@@ -375,7 +409,7 @@ class Sweep:
         self._event(kind, freq=freq, frac=0, peak_bin=c, peak_log2=max(0, peak["metric"]),
                     line_offset=line, sweep_count=sweep_count)
         check = self._spectrum(write, cfg["n_verify_m1"] + 1, extra)
-        passed = (check is not None and abs(check["centre"] - DC_BIN) <= cfg["verify_window"]
+        passed = (counts(check) and abs(check["centre"] - DC_BIN) <= cfg["verify_window"]
                   and check["metric"] >= cfg["verify_thresh"])
         if not passed:
             rejected = EV_REJECTED if kind == EV_CANDIDATE else EV_SIDE_REJECTED
@@ -413,7 +447,7 @@ class Sweep:
                 continue
             extra = {"offset": best["v"], "count": 1}
             write = self._move(index * cfg["step_bins"] - self.offset)
-            peak = self._candidate(write, extra)
+            peak = self._candidate(write, extra, sweep_step=False)
             if peak is None:
                 continue
             line = self._verify(peak, EV_SIDE_CANDIDATE, sweep_count, extra)
@@ -453,7 +487,9 @@ class Sweep:
                         entry["count"] -= 1
                         if entry["count"] == 0:
                             self.exclusions[i] = None
-                self._event(EV_SWEEP_END, sweep_count=sweep_count)
+                self._event(EV_SWEEP_END, sweep_count=sweep_count, frac=0, peak_bin=0,
+                            peak_log2=self.sweep_best, freq=None, line_offset=None)
+                self.sweep_best = 0
                 step = 0
             write = self._move(steps[step] * cfg["step_bins"] - self.offset)
 
