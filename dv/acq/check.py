@@ -111,7 +111,7 @@ def replay(out, expect):
     writes = read_rows(out / "writes.txt", 8)
     events = read_rows(out / "events.txt", 13)
     errors = 0
-    for trial in range(cfg["trials"]):
+    for trial in range(expect.get("replay_trials", cfg["trials"])):
         trial_writes = [w for w in writes if w[0] == trial]
         trial_events = [e for e in events if e[0] == trial]
         if expect["trials"][trial].get("restart_at", -1) >= 0:
@@ -140,7 +140,9 @@ def replay(out, expect):
             return rows[:, 1], rows[:, 2]
 
         def status_freq(i):
-            return trial_writes[i][7] if i < len(trial_writes) else None
+            if i >= len(trial_writes):
+                raise IndexError
+            return trial_writes[i][7]
 
         model = acq.Sweep(cfg, capture, status_freq, len(trial_writes) + 1)
         try:
@@ -185,7 +187,12 @@ def compare_events(trial, expected, seen):
         else:
             if got[8] != want["sweep_count"]:
                 problems.append(f"sweep_count {got[8]}, model {want['sweep_count']}")
-            if kind != acq.EV_SWEEP_END:
+            if kind == acq.EV_SWEEP_END:
+                summary = [got[4], got[5], got[6]]
+                if summary != [0, 0, want["peak_log2"]]:
+                    problems.append(f"frac_bin/peak_bin/peak_log2 {summary}, model "
+                                    f"{[0, 0, want['peak_log2']]}")
+            else:
                 if got[3] != want["freq"]:
                     problems.append(f"freq {got[3]}, model {want['freq']}")
                 if got[4] != want["frac"]:
@@ -205,6 +212,72 @@ def compare_events(trial, expected, seen):
     summary = " ".join(names.get(e[2], str(e[2])) for e in seen)
     print(f"trial {trial}: events {summary}")
     return errors
+
+
+def check_sweep_ends(events):
+    """SWEEP_END keeps freq, line_offset and verifying, and leaves busy high."""
+    errors = 0
+    for before, row in zip(events, events[1:]):
+        if row[2] != acq.EV_SWEEP_END:
+            continue
+        if row[11] != 1:
+            print(f"SWEEP_END at set {row[1]}: busy low")
+            errors += 1
+        if before[0] != row[0]:
+            continue
+        if (row[3], row[7], row[12]) != (before[3], before[7], before[12]):
+            print(f"SWEEP_END at set {row[1]}: freq/line_offset/verifying {row[3]} {row[7]} "
+                  f"{row[12]}, held from the event before {before[3]} {before[7]} {before[12]}")
+            errors += 1
+    return errors
+
+
+def check_no_line(test, events):
+    """No candidate and sweep ends whose summary tells silence from noise."""
+    errors = 0
+    ends = [e for e in events if e[2] == acq.EV_SWEEP_END]
+    others = [acq.EVENT_NAMES.get(e[2], e[2]) for e in events if e[2] != acq.EV_SWEEP_END]
+    summaries = [e[6] for e in ends]
+    print(f"{test}: {len(ends)} sweep ends with peak_log2 {summaries}, other events {others}")
+    if len(ends) < 2:
+        print(f"{test}: fewer than two sweep ends")
+        errors += 1
+    if others:
+        print(f"{test}: the input must give no candidate")
+        errors += 1
+    if [e[8] for e in ends] != list(range(1, len(ends) + 1)):
+        print(f"{test}: sweep_count does not count up from 1")
+        errors += 1
+    if any(e[12] for e in ends):
+        print(f"{test}: verifying high at a sweep end")
+        errors += 1
+    silent = test != "noise_only"
+    if silent and any(summaries):
+        print(f"{test}: a silent input must report peak_log2 0 at every sweep end")
+        errors += 1
+    if not silent and not all(summaries):
+        print(f"{test}: noise alone must report a positive peak_log2 at every sweep end")
+        errors += 1
+    return errors
+
+
+def check_edge(test, expect, events):
+    """First decision on a synthetic spectrum at the edge of a rule."""
+    edge = expect["edge"]
+    candidates = [e for e in events if e[2] == acq.EV_CANDIDATE]
+    print(f"{test}: model window {edge['centre']} with W {edge['window']}"
+          + (f", H {edge['guard']}, line_ratio {edge['ratio']}" if "guard" in edge else "")
+          + (f", metric {edge['metric']}" if "metric" in edge else "")
+          + f"; {len(candidates)} candidates in {len(events)} events")
+    if not edge["candidate"]:
+        if candidates:
+            print(f"{test}: a window on the edge of the rule must not give a candidate")
+            return 1
+        return 0
+    if not events or events[0][2] != acq.EV_CANDIDATE or events[0][5] != edge["centre"]:
+        print(f"{test}: the first event must be the candidate at bin {edge['centre']}")
+        return 1
+    return 0
 
 
 def main():
@@ -236,23 +309,16 @@ def main():
                   f"{cfg['span_steps']} steps each side")
             if found < required:
                 errors += 1
-        elif failures and opts.test != "silent":
+        elif failures and not any("no_line" in t or "block" in t for t in expect["trials"]):
             errors += failures
 
-        if opts.test == "silent":
-            sets = np.array(read_rows(out / "sets.txt", 3), dtype=np.int64)
-            verified = [e for e in events if e[2] == acq.EV_VERIFIED]
-            print(f"silent: {len(sets)} sets logged, {np.count_nonzero(sets[:, 1:])} nonzero "
-                  f"sample parts, {len(verified)} verified with frac_bin "
-                  f"{[e[4] for e in verified]}")
-            if len(sets) == 0 or np.any(sets[:, 1:]):
-                print("silent: the input is not all zero, so the floor case is not reached")
-                errors += 1
-            if not verified or any(e[4] != 0 for e in verified):
-                print("silent: a window on the floor must verify with frac_bin 0")
-                errors += 1
+        errors += check_sweep_ends(events)
+        if any("no_line" in t for t in expect["trials"]):
+            errors += check_no_line(opts.test, events)
+        if "edge" in expect:
+            errors += check_edge(opts.test, expect, events)
 
-        if opts.test in ("hump", "hump_edge"):
+        if opts.test == "hump_exclusion":
             rejected = [e for e in events if e[2] == acq.EV_REJECTED]
             print(f"hump: {len(rejected)} candidates rejected before the beacon")
             if not rejected:

@@ -36,11 +36,18 @@ BASE = {
     "excl_bins": 8,
     "excl_sweeps": 2,
     "sideband_steps": 0,
+    "line_ratio": 0,
+    "guard_gap": 0,
+    "guard_bins": 0,
     "centre": acq.hz_to_freq_word(CENTRE_HZ),
     "trial_sets": 400_000,
     "trace_sets": 1,
     "trials": 1,
 }
+
+
+# Line test as recommended for the searches of this bench
+LINE = {"line_ratio": 0x0200, "guard_gap": 1, "guard_bins": 2}
 
 
 def span_limits(cfg, steps):
@@ -75,6 +82,64 @@ def hump_waveform(width_hz, generator, length=1 << 16):
     spectrum = shape * (generator.standard_normal(length) + 1j * generator.standard_normal(length))
     wave = np.fft.ifft(spectrum)
     return wave / np.sqrt(np.mean(np.abs(wave) ** 2))
+
+
+def tone_block(tones):
+    """Integer 18-bit samples of lines on bin centres, as (bin, amplitude, phase) in cycles."""
+    n = np.arange(acq.POINTS)
+    x = np.zeros(acq.POINTS, dtype=complex)
+    for bin_number, amplitude, phase in tones:
+        x += amplitude * np.exp(2j * np.pi * ((bin_number - acq.DC_BIN) * n / acq.POINTS + phase))
+    return np.round(x.real).astype(np.int64), np.round(x.imag).astype(np.int64)
+
+
+def block_power(re, im):
+    ram_re, ram_im, exponent, _ = acq.fft_bfp(re, im)
+    return acq.accumulate([(ram_re, ram_im, exponent)])
+
+
+def line_edge_block(cfg, centre, rng):
+    """Block whose window at ``centre`` meets the guard threshold exactly, and that ratio.
+
+    A full-scale line out of band sets the block exponent, so that the window
+    and guard lines come out of the transform small. Each guard bin is aimed at
+    the middle of the power step 4 (|X| of 33.9), where a rounding error of
+    an LSB leaves it unchanged, so that H is 8 G and 256 W is a multiple of it.
+    The gap bins hold lines of their own, which the guard sum must leave out.
+    """
+    m = cfg["window_half"]
+    gap = cfg["guard_gap"]
+    guard = cfg["guard_bins"]
+    loud = [(50, 100000, rng.uniform())]
+    _, _, exponent, _ = acq.fft_bfp(*tone_block(loud))
+    scale = 2.0**exponent / acq.POINTS
+    for _ in range(50):
+        tones = loud + [(centre, 128 * scale, rng.uniform())]
+        for j in range(1, gap + 1):
+            tones += [(centre - m - j, 80 * scale, rng.uniform()),
+                      (centre + m + j, 80 * scale, rng.uniform())]
+        for j in range(1, guard + 1):
+            tones += [(centre - m - gap - j, 33.9 * scale, rng.uniform()),
+                      (centre + m + gap + j, 33.9 * scale, rng.uniform())]
+        re, im = tone_block(tones)
+        power = block_power(re, im)
+        window = int(np.sum(power[centre - m : centre + m + 1]))
+        guard_sum = int(acq.guard_sums(power, cfg)[centre])
+        if guard_sum == 8 * guard and window > guard_sum:
+            return re, im, 256 * window // guard_sum, window, guard_sum
+    raise SystemExit("no block meets the guard threshold exactly")
+
+
+def count_edge_block(above):
+    """Impulse, whose spectrum is flat at 2^16 per bin, so that the metric of every
+    window is exactly 0. With ``above`` a second sample of 8 lifts the bins near
+    DC to 4104^2 / 256, one step of the log table."""
+    re = np.zeros(acq.POINTS, dtype=np.int64)
+    im = np.zeros(acq.POINTS, dtype=np.int64)
+    re[0] = 4096
+    if above:
+        re[1] = 8
+    return re, im
 
 
 def build(test, seed):
@@ -114,7 +179,9 @@ def build(test, seed):
         cfg["search_rate"] = acq.rate_word(0.99 * true_rate)
         trials.append(trial_line(seed, -905.6, 45.0, rate_hz=true_rate, phase=rng.uniform()))
         expect["trials"].append({"offset_bins": -905.6, "rate_hz": true_rate})
-    elif test in ("hump", "hump_edge"):
+    elif test in ("hump", "hump_edge", "hump_exclusion"):
+        if test != "hump_exclusion":
+            cfg.update(LINE)
         cfg["excl_bins"] = 60
         cfg["excl_sweeps"] = 3
         cfg["verify_window"] = 1
@@ -142,8 +209,10 @@ def build(test, seed):
             cfg["cand_thresh"] = 0x0300
             cfg["verify_thresh"] = 0x0300
             cfg["trial_sets"] = 2_000_000
+        cfg.update(LINE)
         cfg["trace_sets"] = 0
-        expect["replay"] = False
+        cfg["trace_trials"] = 1
+        expect["replay_trials"] = 1
         expect["bin_hz"] = loop_rate / acq.POINTS
         for index in range(100):
             offset = rng.uniform(low + 0.5, high - 0.5)
@@ -162,15 +231,40 @@ def build(test, seed):
         expect["hump_wave"] = np.ones(1, dtype=complex)
         trials.append(trial_line(seed, 614.0, 60.0, phase=rng.uniform(), hump=hump))
         expect["trials"].append({"offset_bins": 614.0, "hump": hump})
-    elif test == "silent":
-        # No carrier and no noise: every bin is zero and the window lies on the floor, and a
-        # narrow in-band range with a wide verify window lets the first centre verify
-        cfg["inband_lo"] = 300
-        cfg["inband_hi"] = 724
-        cfg["verify_window"] = 255
-        cfg["trial_sets"] = 60_000
+    elif test in ("silent", "silent_line", "noise_only"):
+        if test != "silent":
+            cfg.update(LINE)
+        cfg["trial_sets"] = 220_000
+        trials.append(trial_line(seed, 0.0, 0.0, noise=NOISE_SIGMA if test == "noise_only" else 0.0))
+        expect["trials"].append({"offset_bins": 0.0, "no_line": 1})
+    elif test in ("line_equal", "line_above"):
+        cfg.update(span_steps=0, window_half=0, guard_gap=1, guard_bins=2, trial_sets=60_000)
+        re, im, ratio, window, guard_sum = line_edge_block(cfg, 600, rng)
+        cfg["line_ratio"] = ratio if test == "line_equal" else ratio - 1
+        peak = acq.decide([(re << 6, im << 6)], cfg, 0, [])
+        found = acq.counts(peak) and peak["metric"] >= cfg["cand_thresh"]
+        if test == "line_equal" and found and peak["centre"] == 600:
+            raise SystemExit("line_equal: the model takes the window on the threshold")
+        if test == "line_above" and not (found and peak["centre"] == 600):
+            raise SystemExit("line_above: the model does not take the window above the threshold")
+        expect["block"] = (re + 1j * im) * 64
+        expect["edge"] = {"centre": 600, "window": window, "guard": guard_sum,
+                          "ratio": cfg["line_ratio"], "candidate": test == "line_above"}
         trials.append(trial_line(seed, 0.0, 0.0, noise=0.0))
-        expect["trials"].append({"offset_bins": 0.0, "silent": 1})
+        expect["trials"].append({"offset_bins": 0.0, "block": 1})
+    elif test in ("count_equal", "count_above"):
+        cfg.update(span_steps=0, window_half=0, cand_thresh=0, verify_thresh=0, trial_sets=60_000)
+        re, im = count_edge_block(test == "count_above")
+        peak = acq.decide([(re << 6, im << 6)], cfg, 0, [])
+        if test == "count_equal" and not (peak["window"] > 0 and peak["metric"] == 0):
+            raise SystemExit("count_equal: the model's peak is not on the noise density")
+        if test == "count_above" and not 0 < peak["metric"] <= 16:
+            raise SystemExit(f"count_above: model metric {peak['metric']}, not just above 0")
+        expect["block"] = (re + 1j * im) * 64
+        expect["edge"] = {"centre": peak["centre"], "window": peak["window"],
+                          "metric": peak["metric"], "candidate": test == "count_above"}
+        trials.append(trial_line(seed, 0.0, 0.0, noise=0.0))
+        expect["trials"].append({"offset_bins": 0.0, "block": 1})
     elif test == "narrow":
         rate = acq.rate_word(2000.0)
         nco_hz = CENTRE_HZ + 3000.0
@@ -195,6 +289,11 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     cfg, trials, expect, vectors = build(opts.test, opts.seed)
+    block = expect.pop("block", None)
+    if block is not None:
+        with open(out / "block.txt", "w", encoding="ascii") as handle:
+            for value in block:
+                handle.write(f"{value.real:.0f} {value.imag:.0f}\n")
     wave = expect.pop("hump_wave", None)
     if wave is not None:
         with open(out / "hump.txt", "w", encoding="ascii") as handle:

@@ -72,6 +72,7 @@ module tb_acq;
   longint unsigned trial_sets;
   longint unsigned max_cycles;
   bit trace_sets;
+  int unsigned trace_trials;
   real amplitude;
   real sigma;
   real hump_gain;
@@ -100,6 +101,11 @@ module tb_acq;
   // Hump waveform in its own frame
   real hump_re[$];
   real hump_im[$];
+
+  // Synthetic block, replayed from the first captured set after each write
+  real block_re[$];
+  real block_im[$];
+  longint unsigned block_origin;
 
   int set_log;
   int write_log;
@@ -153,6 +159,9 @@ module tb_acq;
     cfg.excl_bins      = 8'(setting_int("excl_bins", 0));
     cfg.excl_sweeps    = 8'(setting_int("excl_sweeps", 0));
     cfg.sideband_steps = 8'(setting_int("sideband_steps", 0));
+    cfg.line_ratio     = LINE_RATIO_W'(setting_int("line_ratio", 0));
+    cfg.guard_gap      = ACQ_GUARD_W'(setting_int("guard_gap", 0));
+    cfg.guard_bins     = ACQ_GUARD_W'(setting_int("guard_bins", 0));
     centre             = freq_t'(setting_int("centre", 0));
   endtask
 
@@ -228,6 +237,7 @@ module tb_acq;
         errors++;
       end
       write_q <= nco_cmd;
+      block_origin <= set_count + 1 + longint'(cfg.settle);
     end
   end
 
@@ -292,6 +302,27 @@ module tb_acq;
     return (512.0 - distance) / (512.0 - limit);
   endfunction
 
+  // Block sample of this set, turned by the NCO offset from the frame in bins, so
+  // that a line keeps its frame frequency. At offset zero the file values pass
+  // unchanged, which keeps the spectrum of step 0 exactly as the model built it.
+  task automatic play_block(output real z_re, output real z_im);
+    longint offset;
+    longint unsigned index;
+    real turn;
+    real angle;
+    index = (set_count - block_origin) % FFT_POINTS;
+    offset = nco_freq - longint'(centre);
+    turn = $itor(offset) / bin_units;
+    if (offset == 0) begin
+      z_re = block_re[index];
+      z_im = block_im[index];
+    end else begin
+      angle = -TWO_PI * turn * $itor(index) / $itor(FFT_POINTS);
+      z_re = block_re[index] * $cos(angle) - block_im[index] * $sin(angle);
+      z_im = block_re[index] * $sin(angle) + block_im[index] * $cos(angle);
+    end
+  endtask
+
   task automatic drive_set();
     real carrier_angle;
     real carrier_gain;
@@ -313,6 +344,7 @@ module tb_acq;
       z_re += h_re * $cos(hump_angle) - h_im * $sin(hump_angle);
       z_im += h_re * $sin(hump_angle) + h_im * $cos(hump_angle);
     end
+    if (block_re.size() > 0) play_block(z_re, z_im);
     set_in = '0;
     set_in.valid = 1'b1;
     set_in.index = SET_INDEX_W'(set_count);
@@ -320,7 +352,7 @@ module tb_acq;
     set_in.ch[0].im = to_data(z_im);
     set_in.ch[1].re = to_data(-z_im);
     set_in.ch[1].im = to_data(z_re);
-    if (trace_sets)
+    if (trace_sets || trial < trace_trials)
       $fdisplay(
           set_log, "%0d %0d %0d", set_count, longint'(set_in.ch[0].re), longint'(set_in.ch[0].im)
       );
@@ -368,6 +400,22 @@ module tb_acq;
     hump_offset = offset;
     hump_phase = phase * 3;
     hump_gain = gain;
+  endtask
+
+  task automatic load_block();
+    int  file;
+    real re;
+    real im;
+    file = $fopen(path("block.txt"), "r");
+    if (file == 0) return;
+    while ($fscanf(
+        file, "%f %f\n", re, im
+    ) == 2) begin
+      block_re.push_back(re);
+      block_im.push_back(im);
+    end
+    $fclose(file);
+    if (block_re.size() != FFT_POINTS) $fatal(1, "block.txt: %0d samples", block_re.size());
   endtask
 
   task automatic load_hump();
@@ -470,9 +518,12 @@ module tb_acq;
     nco_rate = setting_int("nco_rate", 0);
     trial_sets = setting_int("trial_sets", 400_000);
     trace_sets = setting_int("trace_sets", 0) != 0;
+    trace_trials = int'(setting_int("trace_trials", 0));
     trials = setting_int("trials", 0);
     max_cycles = trials * (trial_sets + 2000) + setting_int("fft_vectors", 0) * 20_000 + 100_000;
     load_hump();
+    load_block();
+    block_origin = 0;
     bin_units = $itor(cfg.bin_freq) * 65536.0;
     band_low = 512.0 - $itor(setting_int("inband_lo", 112));
     band_high = $itor(setting_int("inband_hi", 911)) - 512.0;
