@@ -59,14 +59,24 @@ Benches
      - ``mbt_acq``
      - The FFT against NumPy, a carrier within half a bin, a carrier between
        sweep steps and at the span edge, a Doppler ramp with a search rate 1%
-       wrong, a beacon beside a stronger wideband hump, sideband search,
-       narrow search, averaging, cancel in mid-FFT, a silent input whose
-       verified window lies on the floor, and the 100-seed detection
-       statistic. Fed back to back with a behavioural NCO.
+       wrong, a beacon beside a stronger wideband hump with the line test on
+       (``hump``, ``hump_edge``) and off (``hump_exclusion``, where the hump
+       is rejected and excluded), sideband search, narrow search, averaging,
+       cancel in mid-FFT, and the 100-seed detection statistic with the line
+       test on. A silent input with the line test off and on, and noise
+       alone, must give sweep ends with no candidate and the ``peak_log2``
+       summary of :doc:`acquisition`. Synthetic spectra put a window exactly
+       on the guard threshold (``line_equal``, no candidate) and one step of
+       ``line_ratio`` above it (``line_above``), and a flat spectrum puts
+       every window exactly on the noise density with a zero candidate
+       threshold (``count_equal``) and one log step above it
+       (``count_above``). Every test replays the model over the logged sets
+       and compares every NCO write and event, the statistic on its first
+       seed. Fed back to back with a behavioural NCO.
    * - ``acq_long``
      - ``mbt_acq``
-     - The detection statistic at 1 MSPS with 8 spectra per step. Outside
-       ``make test``.
+     - The detection statistic at 1 MSPS with 8 spectra per step and the
+       line test on. Outside ``make test``.
    * - ``holdover``
      - ``mbt_holdover``, ``mbt_cn0_est``
      - Written together with the unit from the same document, so it is not
@@ -110,6 +120,18 @@ Benches
        verification, FLL and PLL, with the NCO frequency read over APB; ENABLE
        cleared during an FFT and in every sequencer state; the waits, fades,
        reacquisition, ramps, COMMIT races and AGC headroom of the list below.
+
+The acquisition bench runs its searches with the line test at
+``guard_gap`` 1, ``guard_bins`` 3 and ``line_ratio`` 5.0 (0x0500) for one
+spectrum per step at 125 kSPS, and at ``guard_gap`` 1, ``guard_bins`` 2 and
+``line_ratio`` 1.5 (0x0180) for 8 spectra per step at 1 MSPS. A 40 dB-Hz line
+holds about 19 dB per bin at 125 kSPS but only 10 dB at 1 MSPS, where the
+averaged guard bins scatter much less, so the lower ratio is needed there.
+With both settings the 14 seeds of ``hump_edge`` that we ran (1 to 14) found
+the beacon. The synthetic spectra come from a block of 1,024 samples that the
+bench replays from the first captured set after each NCO write, turned by the
+NCO offset from the frame, so that the spectrum of step 0 is exactly the one
+that the model built.
 
 Top-level tests
 ---------------

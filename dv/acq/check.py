@@ -206,7 +206,10 @@ def compare_events(trial, expected, seen):
         if problems:
             print(f"trial {trial} event {i} at set {got[1]}: " + ", ".join(problems))
             errors += 1
-    if len(seen) != len(expected) and not (len(expected) == len(seen) + 1):
+    # A trial that ends without a verified line stops the design mid-sweep, while the
+    # model runs on to the end of the writes that it was given
+    ended = bool(seen) and seen[-1][2] == acq.EV_VERIFIED
+    if len(seen) > len(expected) or (ended and len(seen) != len(expected)):
         print(f"trial {trial}: {len(seen)} events, model {len(expected)}")
         errors += 1
     summary = " ".join(names.get(e[2], str(e[2])) for e in seen)
@@ -306,7 +309,8 @@ def main():
                   f"40 dB-Hz, loop rate {600e6 / cfg['ratio']:.0f} SPS, N = {cfg['n_spectra_m1'] + 1}, "
                   f"verification N = {cfg['n_verify_m1'] + 1}, window 2M+1 = {2 * cfg['window_half'] + 1}, "
                   f"in-band bins {cfg['inband_lo']}..{cfg['inband_hi']}, step {cfg['step_bins']} bins, "
-                  f"{cfg['span_steps']} steps each side")
+                  f"{cfg['span_steps']} steps each side, line_ratio {cfg['line_ratio'] / 256:.2f}, "
+                  f"guard_gap {cfg['guard_gap']}, guard_bins {cfg['guard_bins']}")
             if found < required:
                 errors += 1
         elif failures and not any("no_line" in t or "block" in t for t in expect["trials"]):

@@ -46,8 +46,10 @@ BASE = {
 }
 
 
-# Line test as recommended for the searches of this bench
-LINE = {"line_ratio": 0x0200, "guard_gap": 1, "guard_bins": 2}
+# Line test for one spectrum per step at 125 kSPS, and for 8 spectra at 1 MSPS,
+# where the averaged guard bins scatter less but a 40 dB-Hz line holds less per bin
+LINE = {"line_ratio": 0x0500, "guard_gap": 1, "guard_bins": 3}
+LINE_AVERAGED = {"line_ratio": 0x0180, "guard_gap": 1, "guard_bins": 2}
 
 
 def span_limits(cfg, steps):
@@ -209,7 +211,7 @@ def build(test, seed):
             cfg["cand_thresh"] = 0x0300
             cfg["verify_thresh"] = 0x0300
             cfg["trial_sets"] = 2_000_000
-        cfg.update(LINE)
+        cfg.update(LINE_AVERAGED if test == "stat40_1m" else LINE)
         cfg["trace_sets"] = 0
         cfg["trace_trials"] = 1
         expect["replay_trials"] = 1
