@@ -127,8 +127,7 @@ spectrum per step at 125 kSPS, and at ``guard_gap`` 1, ``guard_bins`` 2 and
 ``line_ratio`` 1.5 (0x0180) for 8 spectra per step at 1 MSPS. A 40 dB-Hz line
 holds about 19 dB per bin at 125 kSPS but only 10 dB at 1 MSPS, where the
 averaged guard bins scatter much less, so the lower ratio is needed there.
-With both settings the 14 seeds of ``hump_edge`` that we ran (1 to 14) found
-the beacon. The synthetic spectra come from a block of 1,024 samples that the
+The synthetic spectra come from a block of 1,024 samples that the
 bench replays from the first captured set after each NCO write, turned by the
 NCO offset from the frame, so that the spectrum of step 0 is exactly the one
 that the model built.
