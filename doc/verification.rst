@@ -121,13 +121,9 @@ Benches
        cleared during an FFT and in every sequencer state; the waits, fades,
        reacquisition, ramps, COMMIT races and AGC headroom of the list below.
 
-The acquisition bench runs its searches with the line test at
-``guard_gap`` 1, ``guard_bins`` 3 and ``line_ratio`` 5.0 (0x0500) for one
-spectrum per step at 125 kSPS, and at ``guard_gap`` 1, ``guard_bins`` 2 and
-``line_ratio`` 1.5 (0x0180) for 8 spectra per step at 1 MSPS. A 40 dB-Hz line
-holds about 19 dB per bin at 125 kSPS but only 10 dB at 1 MSPS, where the
-averaged guard bins scatter much less, so the lower ratio is needed there.
-The synthetic spectra come from a block of 1,024 samples that the
+The acquisition bench runs ``hump``, ``hump_edge``, ``silent_line``,
+``noise_only`` and the statistic with the line test at the settings that
+:doc:`acquisition` recommends for their loop rate and averaging. The synthetic spectra come from a block of 1,024 samples that the
 bench replays from the first captured set after each NCO write, turned by the
 NCO offset from the frame, so that the spectrum of step 0 is exactly the one
 that the model built.

@@ -46,10 +46,9 @@ BASE = {
 }
 
 
-# Line test for one spectrum per step at 125 kSPS, and for 8 spectra at 1 MSPS,
-# where the averaged guard bins scatter less but a 40 dB-Hz line holds less per bin
-LINE = {"line_ratio": 0x0500, "guard_gap": 1, "guard_bins": 3}
-LINE_AVERAGED = {"line_ratio": 0x0180, "guard_gap": 1, "guard_bins": 2}
+# Recommended line tests for one spectrum per step at 125 kSPS and 8 spectra at 1 MSPS
+LINE = {"line_ratio": 0x0400, "guard_gap": 1, "guard_bins": 3}
+LINE_AVERAGED = {"line_ratio": 0x0140, "guard_gap": 1, "guard_bins": 3}
 
 
 def span_limits(cfg, steps):
