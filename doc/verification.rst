@@ -123,10 +123,11 @@ Benches
 
 The acquisition bench runs ``hump``, ``hump_edge``, ``silent_line``,
 ``noise_only`` and the statistic with the line test at the settings that
-:doc:`acquisition` recommends for their loop rate and averaging. The synthetic spectra come from a block of 1,024 samples that the
-bench replays from the first captured set after each NCO write, turned by the
-NCO offset from the frame, so that the spectrum of step 0 is exactly the one
-that the model built.
+:doc:`acquisition` recommends for their loop rate and averaging. The
+synthetic spectra come from a block of 1,024 samples that the bench replays
+from the first captured set after each NCO write, turned by the NCO offset
+from the frame, so that the spectrum of step 0 is exactly the one that the
+model built.
 
 Top-level tests
 ---------------
