@@ -274,8 +274,11 @@ The sequencer drives three signals of the holdover unit:
 COMMIT refuses a ``LOCK_DWELL`` shorter than about four time constants of the
 PLL's slowest mode, as the ``LOCK_DWELL`` check of :doc:`interface` computes
 them from the PLL coefficients, so ``locked`` never rises while the loop is
-still settling from the handover. The check lets any dwell through while
-``FLL_CONV_THRESH`` is 0, because the sequencer then never reaches PLL.
+still settling from the handover. The check lets any dwell through when
+``FLL_CONV_THRESH`` is 0 and ``FLL_CONV_DWELL`` is not, because
+``fll_converged`` then stays low and the sequencer does not reach PLL. A zero
+threshold with a zero convergence dwell does not do this, since a dwell of 0
+is met from the first FLL update.
 
 Recovery budget and bounds
 --------------------------

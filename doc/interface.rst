@@ -290,7 +290,7 @@ position of the leading one of a positive integer, the largest e with
      - 2^S x R^5 <= 2^50, where S is ``CIC_SHIFT``
    * - 9
      - ``LOCK_DWELL``
-     - ``FLL_CONV_THRESH`` is 0, or else the mantissa m of the PLL
+     - Convergence is off (below), or else the mantissa m of the PLL
        coefficient named below is positive, ``LOCK_DWELL`` is not zero, and
        with W = lg(``LOCK_DWELL``), k = ``PLL_SUM_LOG2`` and s the
        coefficient's shift:
@@ -301,8 +301,8 @@ position of the leading one of a positive integer, the largest e with
          3W + lg(m) + 2 lg(N) + 2k - s >= 48
    * - 10
      - ``FLL_DWELL``
-     - ``FLL_CONV_THRESH`` is 0, or ``FLL_CONV_DWELL`` >= 2^(F+1), where F
-       is ``FLL_AVG_SHIFT``
+     - Convergence is off, or ``FLL_CONV_DWELL`` >= 2^(F+1), where F is
+       ``FLL_AVG_SHIFT``
 
 The reset set passes every check.
 
@@ -371,10 +371,15 @@ FLL dwell
    never pass, because the dwell is 16 bits wide.
 
 Convergence off
-   With ``FLL_CONV_THRESH`` at 0 the FLL's convergence test never passes, so
-   the sequencer never enters PLL and neither dwell has any effect. Both
-   dwell checks then pass, which is what lets the reset set (all tracking
-   fields zero) commit.
+   Convergence is off when ``FLL_CONV_THRESH`` is 0 and ``FLL_CONV_DWELL`` is
+   not. The convergence test then never passes, ``fll_converged`` stays low
+   and the sequencer does not enter PLL, so neither dwell has any effect and
+   both dwell checks pass. A threshold of 0 is not enough on its own, because
+   ``fll_converged`` is ``D >= FLL_CONV_DWELL`` (see :doc:`tracking`) and a
+   dwell of 0 is met from the first FLL update. With both fields at 0 the
+   sequencer enters PLL, so both checks apply and ``FLL_DWELL`` fails. The
+   reset set (threshold 0, dwell 1, every other tracking field 0) has
+   convergence off and commits.
 
 Values that are not checked
    ``BIN_FREQ`` is not checked against R, H and D. The acquisition unit uses
@@ -1192,10 +1197,10 @@ fields (600 for the reset set).
      -
      - 31:16
      - ``FLL_CONV_DWELL``
-     - 0
-     - Consecutive passing FLL updates for convergence, at least
-       2^(``FLL_AVG_SHIFT`` + 1) while ``FLL_CONV_THRESH`` is not zero
-       (``FLL_DWELL`` check)
+     - 1
+     - Consecutive passing FLL updates for convergence. It must not be 0,
+       and while ``FLL_CONV_THRESH`` is not zero it must be at least
+       2^(``FLL_AVG_SHIFT`` + 1) (``FLL_DWELL`` check)
    * - 0x160
      - ``TRK_LOCK``
      - 15:0
