@@ -194,8 +194,13 @@ module mbt_commit_check
     end
   end
 
-  // With no convergence threshold the PLL is never entered, which is also
-  // the reset set, so both dwell checks start passing
+  // A zero threshold alone does not keep the FLL from converging, because a
+  // zero convergence dwell is met from the first update. Only a zero threshold
+  // with a nonzero dwell keeps the sequencer out of PLL, as in the reset set.
+  logic convergence_off;
+
+  assign convergence_off = fll_conv_thresh_i == '0 && fll_conv_dwell_i != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dwell_partial_q   <= '0;
@@ -207,8 +212,8 @@ module mbt_commit_check
       dwell_partial_q <= dwell_partial;
       dwell_third_q <= pll_third_order_i;
       dwell_fields_ok_q <= mantissa > 0 && lock_dwell_i != '0;
-      dwell_off_q <= fll_conv_thresh_i == '0;
-      fll_dwell_ok_q    <= fll_conv_thresh_i == '0 ||
+      dwell_off_q <= convergence_off;
+      fll_dwell_ok_q <= convergence_off ||
           (17'(fll_conv_dwell_i) >> (5'(fll_avg_shift_i) + 5'd1)) != '0;
     end
   end

@@ -113,6 +113,15 @@ module mbt_reg_config
     return value;
   endfunction
 
+  // A convergence dwell of 1 with the zero threshold keeps the FLL from ever
+  // converging, which lets the dwell checks pass on the reset set
+  function automatic track_cfg_t track_reset();
+    track_cfg_t value;
+    value                = '0;
+    value.fll_conv_dwell = 16'd1;
+    return value;
+  endfunction
+
   function automatic seq_cfg_t seq_reset();
     seq_cfg_t value;
     value                 = '0;
@@ -154,6 +163,7 @@ module mbt_reg_config
     value                   = '0;
     value.frontend.limit_lo = {1'b1, {(FREQ_W - 1) {1'b0}}};
     value.frontend.limit_hi = {1'b0, {(FREQ_W - 1) {1'b1}}};
+    value.track             = track_reset();
     value.seq               = seq_reset();
     value.cn0               = cn0_reset();
     value.holdover          = holdover_reset();
@@ -348,7 +358,7 @@ module mbt_reg_config
     if (!rst_ni) begin
       fe_shadow_q <= frontend_reset();
       dec_shadow_q <= decim_reset();
-      trk_shadow_q <= '0;
+      trk_shadow_q <= track_reset();
       agc_shadow_q <= '0;
       acq_shadow_q <= acq_reset();
       seq_shadow_q <= seq_reset();
