@@ -273,8 +273,11 @@ The sequencer drives three signals of the holdover unit:
 
 COMMIT refuses a ``LOCK_DWELL`` shorter than about four time constants of the
 PLL's slowest mode, as the ``LOCK_DWELL`` check of :doc:`interface` computes
-them from the PLL coefficients, so ``locked`` never rises while the loop is
-still settling from the handover. The check lets any dwell through when
+them from the PLL coefficients. For loops of the design procedure in
+:doc:`tracking` (damping 0.7071), ``locked`` therefore does not rise while the
+loop is still settling from the handover. A loop of lower damping or of
+another prototype settles more slowly than its coefficients show, and the
+host must size the dwell for it. The check lets any dwell through when
 ``FLL_CONV_THRESH`` is 0 and ``FLL_CONV_DWELL`` is not, because
 ``fll_converged`` then stays low and the sequencer does not reach PLL. A zero
 threshold with a zero convergence dwell does not do this, since a dwell of 0
