@@ -357,7 +357,7 @@ Lock dwell
    s = 27, with N = 600 and k = 10) need 2W >= 13, so ``LOCK_DWELL`` must be
    at least 128 updates, where four time constants of the realized loop are
    76 updates. A 10 Hz third-order loop at 64 us updates (N = 600, k = 6,
-   ``PLL_C3`` = 0x5391A2AE, m = 21,907,082, s = 46) needs 3W >= 40, so at
+   ``PLL_C3`` = 0x461B2A2E, m = 18,377,896, s = 46) needs 3W >= 40, so at
    least 16,384 updates. A loop so narrow for its T that no 16-bit dwell
    passes is refused whatever the dwell. The check takes the coefficients
    as the procedure makes them, with a damping of 0.7071. A loop of lower
