@@ -351,19 +351,33 @@ Lock dwell
    each side smaller, so a set that passes has a dwell of at least
    2^2.5 / (wn T) = 5.66 / (wn T) updates in the second order and
    2^(8/3) / (wn T) = 6.35 / (wn T) in the third, four time constants or
-   more. The rounding costs up to a factor of about three, and the shortest
-   legal dwell is always a power of two. For example, the main-path settings
-   of :doc:`tracking` (``PLL_C2`` = 0x453BC55B, so m = 18,149,141 and
-   s = 27, with N = 600 and k = 10) need 2W >= 13, so ``LOCK_DWELL`` must be
-   at least 128 updates, where four time constants of the realized loop are
-   76 updates. A 10 Hz third-order loop at 64 us updates (N = 600, k = 6,
-   ``PLL_C3`` = 0x461B2A2E, m = 18,377,896, s = 46) needs 3W >= 40, so at
-   least 16,384 updates. A loop so narrow for its T that no 16-bit dwell
-   passes is refused whatever the dwell. The check takes the coefficients
-   as the procedure makes them, with a damping of 0.7071. A loop of lower
-   damping or of another prototype has a slower mode than its c2 or c3 shows,
-   and the host must then size the dwell itself. A zero or negative mantissa
-   is never a stable loop of the procedure and fails the check.
+   more. The shortest legal dwell is always a power of two, so it loses
+   nothing to its own rounding. The rounding of m and N can hide up to 2 bits
+   of the left side in the second order and 3 in the third, and a step of W
+   moves it by 2 or 3 bits, so the shortest legal dwell can be up to
+   2^(3/2) = 2.8 times four time constants in the second order and
+   2^(11/6) = 3.6 times in the third (which adds the half bit between 47.5
+   and 48). For example, the main-path settings of :doc:`tracking`
+   (``PLL_C2`` = 0x453BC55B, so m = 18,149,141 and s = 27, with N = 600 and
+   k = 10) need 2W >= 13, so ``LOCK_DWELL`` must be at least 128 updates,
+   where four time constants of the realized loop are 76 updates. A 10 Hz
+   third-order loop at 64 us updates (N = 600, k = 6, ``PLL_C3`` =
+   0x461B2A2E, m = 18,377,896, s = 46) needs 3W >= 40, so at least 16,384
+   updates, where four time constants of the realized loop are about 8,000.
+   The check takes the coefficients as the procedure makes them, with a
+   damping of 0.7071. A loop of lower damping or of another prototype has a
+   slower mode than its c2 or c3 shows, and the host must then size the dwell
+   itself. A zero or negative mantissa is never a stable loop of the
+   procedure and fails the check.
+
+   A loop so narrow for its T that no 16-bit dwell passes is refused
+   whatever the dwell, even when a 16-bit dwell would cover four time
+   constants. This is a limit of the rule. For example, a 2.5 Hz third-order
+   loop at 64 us updates (N = 600, k = 6, m = 18,496,962, s = 52) needs
+   3W >= 46, so W would have to be 16, and every dwell is refused although
+   four time constants of the realized loop are about 32,000 updates. Longer
+   sums bring such a loop back into range, because each step of k adds 3 to
+   the left side (k = 7 needs W = 15 here).
 
 FLL dwell
    ``FLL_DWELL`` is rule 5 of the FLL settings in :doc:`tracking`, two time
