@@ -791,10 +791,16 @@ starts again at 0 with every sweep. ``peak_bin`` and ``frac_bin`` are 0, and
 A silent input, or one with nothing in band but zeros, gives exactly this
 pattern: ``SWEEP_END`` every 2S + 1 steps with ``peak_log2 = 0``,
 ``sweep_count`` counting up, ``busy`` high and ``verifying`` low, and no
-``CANDIDATE`` or ``REJECTED`` in between. A noise-only input also gives sweep
-ends with no candidate, but its ``peak_log2`` is positive (noise alone gives
-a ratio near 2M + 1), so the host can tell the two apart. The unit keeps
-sweeping until the host cancels it. ``REJECTED`` and ``SIDE_REJECTED`` keep the
+``CANDIDATE`` or ``REJECTED`` in between. A ``SWEEP_END`` with
+``peak_log2 = 0`` means that no step of the sweep had a peak that counts. That
+is the case for silence, and with the line test on it is also the usual case
+for noise without a line, because most noise-only spectra have no window that
+passes the line test. With the recommended settings at 1 MSPS and in-band bins
+128 to 895, a noise-only sweep of three steps reports 0 with a probability of
+about 0.86. The host should therefore read ``peak_log2 = 0`` as "no signal",
+which covers both. With the line test off, noise alone gives a positive
+``peak_log2`` (a ratio near 2M + 1). The unit keeps sweeping until the host
+cancels it. ``REJECTED`` and ``SIDE_REJECTED`` keep the
 ``freq`` and ``line_offset`` of their candidate event and report the
 ``peak_bin`` and ``peak_log2`` of the verification spectrum. ``LINE_HELD``
 keeps ``freq`` and reports ``frac_bin``, ``peak_bin``, ``peak_log2`` and
