@@ -476,6 +476,17 @@ power in the outer guard bins only lowers these). At 1 MSPS with 8 spectra a
 40 dB-Hz line stands only about 10 dB above a bin's noise, which leaves no
 ratio that both keeps the line and rejects the edge with a wide margin.
 
+The recommended settings were worked out for M = 1 only. For another M the
+ratio must stay above ``(2M + 1) / G`` (as a real number, ``line_ratio / 256``),
+or hump edges are no longer rejected. At M = 0 GAP must also be at least 2. A
+line midway between two bins puts 4.5% of its power into the bin 1.5 bins
+away, which is the first guard bin when GAP is 1, and with M = 0, GAP = 1 and
+the rest of the 125 kSPS settings a 40 dB-Hz line midway between bins fails
+the test in 87% of spectra. GAP = 2 alone is not enough at that ratio, because
+a one-bin window holds only 40% of such a line (the test still fails in about
+60% of spectra), so ``line_ratio`` has to be worked out again for M = 0 from
+the expression above.
+
 Thresholds
 ----------
 
