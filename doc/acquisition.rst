@@ -397,9 +397,10 @@ past the window. Guard bins need not be
 in band, and they are used whether or not they fall in an exclusion range.
 The test applies in every spectrum, sweep steps and verifications alike, as a
 condition of eligibility. A hump edge that fails it therefore cannot be the
-peak, and a true line elsewhere in the same spectrum still can. The test
-changes only which centres are eligible. The metric, the noise density and
-the fractional bin are formed from the peak as before.
+peak, and a true line elsewhere in the same spectrum still can, unless another
+line sits in its guard bins (see the blind zone below). The test changes only
+which centres are eligible. The metric, the noise density and the fractional
+bin are formed from the peak as before.
 
 The search holds 2(M + GAP + G) + 1 bins, the window and both guard groups,
 and decides on centre ``c`` when bin ``c + M + GAP + G`` arrives. No second
@@ -486,6 +487,21 @@ the test in 87% of spectra. GAP = 2 alone is not enough at that ratio, because
 a one-bin window holds only 40% of such a line (the test still fails in about
 60% of spectra), so ``line_ratio`` has to be worked out again for M = 0 from
 the expression above.
+
+The test has a blind zone around every line. Take a second line whose
+distance from the first is M + GAP + 1 to M + GAP + G bins, so that each line
+falls in the guard bins of the other's window. If the second line puts more
+than ``W_c / R`` into the guard sum of the first line's window, that window
+fails. When the two lines are within a factor R of each other in power, the
+same holds the other way round, so neither line may be found. For example, at
+125 kSPS with the recommended settings two lines 4 bins apart with the second
+3 dB down leave the first with ``W / H`` near 2 and the second near 0.5, both
+below 4. The first line is then found only after a rare noise excursion, and
+the second not at all. The same happens when the neighbour is a line that is
+excluded, or held as the best line of a sideband search, because guard bins
+are used whether or not they fall in an exclusion range. Its own window is not
+eligible, but its power still counts against the windows 3 to 5 bins away
+(for M = 1, GAP = 1 and G = 3).
 
 Thresholds
 ----------
