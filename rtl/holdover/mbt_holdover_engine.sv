@@ -32,14 +32,22 @@ module mbt_holdover_engine #(
     $error("mbt_holdover_engine: WIDE_W must be a multiple of 24, at least 48");
   end
 
-  // Operand capture
-  logic              add_go;
-  logic  [STEPS-1:0] step_q;
-  logic              add_result_q;
-  wide_t             x_q;
-  wide_t             y_q;
-  logic              carry_in_q;
-  logic  [      7:0] extra_q;
+  // Operand capture. The sum register takes x at the start and one addend
+  // register holds the extra term, then y, then zero. The adders then read
+  // registers only, and the step selects sit in front of those registers.
+  logic                            add_go;
+  logic  [ STEPS-1:0]              step_q;
+  logic                            add_result_q;
+  wide_t                           y_q;
+  logic                            carry_in_q;
+  wide_t                           addend_q;
+  logic                            carry_low_q;
+  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
+  logic  [CHUNKS-1:0]              carry_q;
+  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_sum;
+  logic  [CHUNKS-1:0]              chunk_carry;
+  wide_t                           base;
+  logic  [CHUNKS-1:0]              carry_into;
 
   assign add_go = go_i && !multiply_i;
 
@@ -57,47 +65,37 @@ module mbt_holdover_engine #(
 
   always_ff @(posedge clk_i) begin
     if (go_i) begin
-      x_q        <= x_i;
       y_q        <= subtract_i ? ~y_i : y_i;
       carry_in_q <= subtract_i;
-      extra_q    <= extra_i;
     end
   end
 
-  // Chunked add, x and the extra term first, then y and the carry-in. The
-  // operands come from registers, so the tracker's state decode stays off the
-  // carry chains.
-  logic                            first;
-  logic                            second;
-  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_q;
-  logic  [CHUNKS-1:0]              carry_q;
-  logic  [CHUNKS-1:0][CHUNK_W-1:0] chunk_sum;
-  logic  [CHUNKS-1:0]              chunk_carry;
-  wide_t                           base;
-  wide_t                           addend;
-  logic  [CHUNKS-1:0]              carry_into;
-
-  assign first  = step_q[0];
-  assign second = step_q[1];
-  assign base   = first ? x_q : wide_t'(chunk_q);
-
-  always_comb begin
-    addend = '0;
-    if (first) begin
-      addend = WIDE_W'(extra_q);
-    end else if (second) begin
-      addend = y_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addend_q    <= '0;
+      carry_low_q <= 1'b0;
+    end else begin
+      if (add_go) begin
+        addend_q <= WIDE_W'(extra_i);
+      end else if (step_q[0]) begin
+        addend_q <= y_q;
+      end else begin
+        addend_q <= '0;
+      end
+      carry_low_q <= step_q[0] && carry_in_q;
     end
   end
 
-  assign carry_into = first ? '0 : {carry_q[CHUNKS-2:0], second && carry_in_q};
+  // Chunked add, x and the extra term first, then y and the carry-in
+  assign base       = wide_t'(chunk_q);
+  assign carry_into = {carry_q[CHUNKS-2:0], carry_low_q};
 
   for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
     mbt_prefix_add #(
         .WIDTH(CHUNK_W)
     ) u_add (
         .a_i    (base[i*CHUNK_W+:CHUNK_W]),
-        .b_i    (addend[i*CHUNK_W+:CHUNK_W]),
+        .b_i    (addend_q[i*CHUNK_W+:CHUNK_W]),
         .carry_i(carry_into[i]),
         .sum_o  (chunk_sum[i]),
         .carry_o(chunk_carry[i])
@@ -107,6 +105,9 @@ module mbt_holdover_engine #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_q <= '0;
+      carry_q <= '0;
+    end else if (add_go) begin
+      chunk_q <= x_i;
       carry_q <= '0;
     end else begin
       chunk_q <= chunk_sum;
