@@ -397,9 +397,10 @@ past the window. Guard bins need not be
 in band, and they are used whether or not they fall in an exclusion range.
 The test applies in every spectrum, sweep steps and verifications alike, as a
 condition of eligibility. A hump edge that fails it therefore cannot be the
-peak, and a true line elsewhere in the same spectrum still can. The test
-changes only which centres are eligible. The metric, the noise density and
-the fractional bin are formed from the peak as before.
+peak, and a true line elsewhere in the same spectrum still can, unless another
+line sits in its guard bins (see the blind zone below). The test changes only
+which centres are eligible. The metric, the noise density and the fractional
+bin are formed from the peak as before.
 
 The search holds 2(M + GAP + G) + 1 bins, the window and both guard groups,
 and decides on centre ``c`` when bin ``c + M + GAP + G`` arrives. No second
@@ -475,6 +476,32 @@ which is 1 for M = 1 and G = 3. Its spread comes from the hump's own noise:
 power in the outer guard bins only lowers these). At 1 MSPS with 8 spectra a
 40 dB-Hz line stands only about 10 dB above a bin's noise, which leaves no
 ratio that both keeps the line and rejects the edge with a wide margin.
+
+The recommended settings were worked out for M = 1 only. For another M the
+ratio must stay above ``(2M + 1) / G`` (as a real number, ``line_ratio / 256``),
+or hump edges are no longer rejected. At M = 0 GAP must also be at least 2. A
+line midway between two bins puts 4.5% of its power into the bin 1.5 bins
+away, which is the first guard bin when GAP is 1, and with M = 0, GAP = 1 and
+the rest of the 125 kSPS settings a 40 dB-Hz line midway between bins fails
+the test in 87% of spectra. GAP = 2 alone is not enough at that ratio, because
+a one-bin window holds only 40% of such a line (the test still fails in about
+60% of spectra), so ``line_ratio`` has to be worked out again for M = 0 from
+the expression above.
+
+The test has a blind zone around every line. Take a second line whose
+distance from the first is M + GAP + 1 to M + GAP + G bins, so that each line
+falls in the guard bins of the other's window. If the second line puts more
+than ``W_c / R`` into the guard sum of the first line's window, that window
+fails. When the two lines are within a factor R of each other in power, the
+same holds the other way round, so neither line may be found. For example, at
+125 kSPS with the recommended settings two lines 4 bins apart with the second
+3 dB down leave the first with ``W / H`` near 2 and the second near 0.5, both
+below 4. The first line is then found only after a rare noise excursion, and
+the second not at all. The same happens when the neighbour is a line that is
+excluded, or held as the best line of a sideband search, because guard bins
+are used whether or not they fall in an exclusion range. Its own window is not
+eligible, but its power still counts against the windows 3 to 5 bins away
+(for M = 1, GAP = 1 and G = 3).
 
 Thresholds
 ----------
@@ -791,10 +818,16 @@ starts again at 0 with every sweep. ``peak_bin`` and ``frac_bin`` are 0, and
 A silent input, or one with nothing in band but zeros, gives exactly this
 pattern: ``SWEEP_END`` every 2S + 1 steps with ``peak_log2 = 0``,
 ``sweep_count`` counting up, ``busy`` high and ``verifying`` low, and no
-``CANDIDATE`` or ``REJECTED`` in between. A noise-only input also gives sweep
-ends with no candidate, but its ``peak_log2`` is positive (noise alone gives
-a ratio near 2M + 1), so the host can tell the two apart. The unit keeps
-sweeping until the host cancels it. ``REJECTED`` and ``SIDE_REJECTED`` keep the
+``CANDIDATE`` or ``REJECTED`` in between. A ``SWEEP_END`` with
+``peak_log2 = 0`` means that no step of the sweep had a peak that counts. That
+is the case for silence, and with the line test on it is also the usual case
+for noise without a line, because most noise-only spectra have no window that
+passes the line test. With the recommended settings at 1 MSPS and in-band bins
+128 to 895, a noise-only sweep of three steps reports 0 with a probability of
+about 0.86. The host should therefore read ``peak_log2 = 0`` as "no signal",
+which covers both. With the line test off, noise alone gives a positive
+``peak_log2`` (a ratio near 2M + 1). The unit keeps sweeping until the host
+cancels it. ``REJECTED`` and ``SIDE_REJECTED`` keep the
 ``freq`` and ``line_offset`` of their candidate event and report the
 ``peak_bin`` and ``peak_log2`` of the verification spectrum. ``LINE_HELD``
 keeps ``freq`` and reports ``frac_bin``, ``peak_bin``, ``peak_log2`` and
