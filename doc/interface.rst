@@ -418,9 +418,10 @@ before. The ``OUTPUT_RATE`` product takes all three clocks: R x D in the
 first, the partial products with P kept in carry-save form in the second, and
 the two bound compares in the third. ``CIC_SHIFT`` looks up the largest R for
 S in a constant table in the second clock and compares in the third.
-``LOCK_DWELL`` takes the leading ones of m and ``LOCK_DWELL`` in the second
-clock and adds lg(N), which comes from the R x D of the ``OUTPUT_RATE``
-product, in the third.
+``LOCK_DWELL`` starts like the product, in the access clock, from the values
+being written. It takes the leading ones of m and ``LOCK_DWELL`` in the first
+clock, sums the terms in the second and adds lg(N), which comes from the
+R x D of the ``OUTPUT_RATE`` product, in the third.
 
 Register map
 ------------

@@ -1,7 +1,8 @@
 // Legality checks on the shadow configuration, two register stages. The
-// output-rate product needs three, so it starts a clock early from the next
-// shadow values and keeps the product in carry-save form up to the compares.
-// The lock dwell check takes the leading one of its R x D for lg(N).
+// output-rate product and the lock dwell check need three, so they start a
+// clock early from the next shadow values. The product stays in carry-save
+// form up to the compares, and the dwell check takes the leading one of its
+// R x D for lg(N).
 module mbt_commit_check
   import mbt_pkg::*;
   import mbt_reg_pkg::*;
@@ -44,15 +45,17 @@ module mbt_commit_check
     input logic    [                    3:0] alpha_shift_i,
     input logic    [                    3:0] beta_shift_i,
 
-    // Tracking and lock dwell
-    input loop_coef_t pll_c2_i,
-    input loop_coef_t pll_c3_i,
-    input logic pll_third_order_i,
-    input logic [SUM_LOG2_W-1:0] pll_sum_log2_i,
-    input logic [15:0] lock_dwell_i,
+    // Next shadow values for the lock dwell check
+    input loop_coef_t pll_c2_next_i,
+    input loop_coef_t pll_c3_next_i,
+    input logic pll_third_order_next_i,
+    input logic [SUM_LOG2_W-1:0] pll_sum_log2_next_i,
+    input logic [15:0] lock_dwell_next_i,
+
+    // FLL convergence
     input logic [15:0] fll_conv_thresh_i,
     input logic [15:0] fll_conv_dwell_i,
-    input logic [3:0] fll_avg_shift_i,
+    input logic [ 3:0] fll_avg_shift_i,
 
     output logic [COMMIT_CHECKS-1:0] fail_o
 );
@@ -146,8 +149,9 @@ module mbt_commit_check
     end
   end
 
-  // Lock dwell against the PLL's slowest mode. Stage 1 sums every term but
-  // lg(N), which needs R x D and arrives with stage 2.
+  // Lock dwell against the PLL's slowest mode. Stage 0 takes the leading ones
+  // of the next shadow values, stage 1 sums every term but lg(N), which needs
+  // R x D and arrives with stage 2.
   localparam int unsigned DWELL_SUM_W = 9;
   localparam int unsigned MANTISSA_W = 26;
   localparam int signed SECOND_ORDER_BOUND = 29;
@@ -166,10 +170,14 @@ module mbt_commit_check
 
   typedef logic signed [DWELL_SUM_W-1:0] dwell_sum_t;
 
-  loop_coef_t                   coef;
-  logic signed [MANTISSA_W-1:0] mantissa;
-  logic        [           4:0] mantissa_lead;
-  logic        [           4:0] dwell_lead;
+  loop_coef_t                   coef_next;
+  logic signed [MANTISSA_W-1:0] mantissa_next;
+  logic        [           4:0] mantissa_lead_q;
+  logic        [           4:0] dwell_lead_q;
+  logic        [           5:0] coef_shift_q;
+  logic        [SUM_LOG2_W-1:0] sum_log2_q;
+  logic                         third_order_q;
+  logic                         fields_ok_q;
   dwell_sum_t                   dwell_partial;
   dwell_sum_t                   dwell_partial_q;
   logic                         dwell_third_q;
@@ -177,19 +185,35 @@ module mbt_commit_check
   logic                         dwell_off_q;
   logic                         fll_dwell_ok_q;
 
-  assign coef = pll_third_order_i ? pll_c3_i : pll_c2_i;
-  assign mantissa = coef[31:6];
-  assign mantissa_lead = leading_one(coef[30:6]);
-  assign dwell_lead = leading_one({9'd0, lock_dwell_i});
+  assign coef_next = pll_third_order_next_i ? pll_c3_next_i : pll_c2_next_i;
+  assign mantissa_next = coef_next[31:6];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mantissa_lead_q <= '0;
+      dwell_lead_q    <= '0;
+      coef_shift_q    <= '0;
+      sum_log2_q      <= '0;
+      third_order_q   <= 1'b0;
+      fields_ok_q     <= 1'b0;
+    end else begin
+      mantissa_lead_q <= leading_one(coef_next[30:6]);
+      dwell_lead_q    <= leading_one({9'd0, lock_dwell_next_i});
+      coef_shift_q    <= coef_next[5:0];
+      sum_log2_q      <= pll_sum_log2_next_i;
+      third_order_q   <= pll_third_order_next_i;
+      fields_ok_q     <= mantissa_next > 0 && lock_dwell_next_i != '0;
+    end
+  end
 
   always_comb begin
-    if (pll_third_order_i) begin
-      dwell_partial = dwell_sum_t'(3 * dwell_lead) + dwell_sum_t'(mantissa_lead) +
-          dwell_sum_t'(2 * pll_sum_log2_i) - dwell_sum_t'(coef[5:0]) -
+    if (third_order_q) begin
+      dwell_partial = dwell_sum_t'(3 * dwell_lead_q) + dwell_sum_t'(mantissa_lead_q) +
+          dwell_sum_t'(2 * sum_log2_q) - dwell_sum_t'(coef_shift_q) -
           dwell_sum_t'(THIRD_ORDER_BOUND);
     end else begin
-      dwell_partial = dwell_sum_t'(2 * dwell_lead) + dwell_sum_t'(mantissa_lead) +
-          dwell_sum_t'(pll_sum_log2_i) - dwell_sum_t'(coef[5:0]) -
+      dwell_partial = dwell_sum_t'(2 * dwell_lead_q) + dwell_sum_t'(mantissa_lead_q) +
+          dwell_sum_t'(sum_log2_q) - dwell_sum_t'(coef_shift_q) -
           dwell_sum_t'(SECOND_ORDER_BOUND);
     end
   end
@@ -210,8 +234,8 @@ module mbt_commit_check
       fll_dwell_ok_q    <= 1'b1;
     end else begin
       dwell_partial_q <= dwell_partial;
-      dwell_third_q <= pll_third_order_i;
-      dwell_fields_ok_q <= mantissa > 0 && lock_dwell_i != '0;
+      dwell_third_q <= third_order_q;
+      dwell_fields_ok_q <= fields_ok_q;
       dwell_off_q <= convergence_off;
       fll_dwell_ok_q <= convergence_off ||
           (17'(fll_conv_dwell_i) >> (5'(fll_avg_shift_i) + 5'd1)) != '0;
