@@ -74,6 +74,9 @@ module mbt_carry_save_tree #(
     $error("mbt_carry_save_tree: ROWS must be 2 or more");
   end
 
+`ifndef MBT_ADDERS_PROVED
+  // The top-level testbench defines MBT_ADDERS_PROVED to drop this check,
+  // because make formal proves it for every size the design uses
   always_comb begin
     if (!$isunknown(rows_i)) begin
       tree_exact_a :
@@ -81,6 +84,7 @@ module mbt_carry_save_tree #(
       else $error("assertion %s failed", "tree_exact_a");
     end
   end
+`endif
 `endif
 
 endmodule

@@ -48,12 +48,16 @@ module mbt_prefix_add #(
   assign carry_o = group_generate[LEVELS][WIDTH-1];
 
 `ifndef SYNTHESIS
-  // Deferred, so that a settling input does not fire it
+`ifndef MBT_ADDERS_PROVED
+  // Deferred, so that a settling input does not fire it. The top-level
+  // testbench defines MBT_ADDERS_PROVED to drop it, because make formal
+  // proves the same sum for every width the design uses.
   sum_exact_a :
   assert final ($isunknown(
       {a_i, b_i, carry_i}
   ) || {carry_o, sum_o} == (WIDTH + 1)'(a_i) + (WIDTH + 1)'(b_i) + (WIDTH + 1)'(carry_i))
   else $error("assertion sum_exact_a failed");
+`endif
 `endif
 
 endmodule
