@@ -35,9 +35,11 @@ module mbt_top
     frontend_cfg_t cfg_i;
     nco_status_t nco_status_o;
     logic [PHASE_W-1:0] nco_phase_o;
+    sat_flags_t sat_o;
     assign cfg_i = frontend_cfg_t'(u_gates.u_frontend.cfg_i);
     assign nco_status_o = nco_status_t'(u_gates.u_frontend.nco_status_o);
     assign nco_phase_o = u_gates.u_frontend.nco_phase_o;
+    assign sat_o = sat_flags_t'(u_gates.u_frontend.sat_o);
   end
 
   if (1) begin : u_decim
@@ -49,13 +51,17 @@ module mbt_top
 
   if (1) begin : u_acq
     acq_cfg_t cfg_i;
+    acq_ctrl_t ctrl_i;
     assign cfg_i = acq_cfg_t'(u_gates.u_acq.cfg_i);
+    assign ctrl_i = acq_ctrl_t'(u_gates.u_acq.ctrl_i);
   end
 
   if (1) begin : u_meas
     meas_cfg_t cfg_i;
+    loop_set_t set_i;
     meas_result_t result_o;
     assign cfg_i = meas_cfg_t'(u_gates.u_meas.cfg_i);
+    assign set_i = loop_set_t'(u_gates.u_meas.set_i);
     assign result_o = meas_result_t'(u_gates.u_meas.result_o);
   end
 
@@ -63,9 +69,11 @@ module mbt_top
     track_cfg_t cfg_i;
     coh_sum_t sum_o;
     track_status_t status_o;
+    nco_cmd_t nco_cmd_o;
     assign cfg_i = track_cfg_t'(u_gates.u_track.cfg_i);
     assign sum_o = coh_sum_t'(u_gates.u_track.sum_o);
     assign status_o = track_status_t'(u_gates.u_track.status_o);
+    assign nco_cmd_o = nco_cmd_t'(u_gates.u_track.nco_cmd_o);
   end
 
   if (1) begin : u_cn0
