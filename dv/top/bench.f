@@ -1,3 +1,4 @@
++define+MBT_ADDERS_PROVED
 -F ../../rtl/mbt.f
 +incdir+.
 ../tb/mbt_adc_player.sv
