@@ -45,7 +45,7 @@ test-long:
 	$(PYTHON) dv/run.py track_long --timeout 5400
 	$(PYTHON) dv/run.py acq_long --timeout 3600
 
-FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover
+FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums
 
 # Harness testbenches in the simulator, as bench:seed[:parameter=value]
 FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2 axis_tx:3 \
@@ -55,8 +55,10 @@ FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2
 
 # Proofs run side by side and the harness testbenches after them. A proof that
 # fails, errs or is left undecided fails the target, as does a failed run.
+# The adder proofs must match the sizes that the elaborated design uses.
 formal:
 	@mkdir -p build/formal
+	@$(PYTHON) formal/adder_sizes.py || { echo "FAIL adder_sums (sizes)"; exit 1; }
 	@for proof in $(FORMAL_PROOFS); do \
 	  ( timeout 1500 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
 	    echo $$? > build/formal/$$proof.rc ) & \
