@@ -28,7 +28,19 @@ module mbt_top
     input  logic                     pps_i
 );
 
-  mbt_top_gates u_gates (.*);
+  // The netlist takes the testbench's reset on the next falling clock edge,
+  // because a reset that changes between edges keeps the simulator's compiled
+  // two-state build from its fast form. A reset asserted by the testbench
+  // reaches the netlist up to half a clock late, and a release made just
+  // after a rising edge still meets the same rising edge of the synchronizer.
+  logic rst_edge_n;
+
+  always_ff @(negedge clk_i) rst_edge_n <= rst_ni;
+
+  mbt_top_gates u_gates (
+      .rst_ni(rst_edge_n),
+      .*
+  );
 
   // Block ports read by the testbench
   if (1) begin : u_frontend
