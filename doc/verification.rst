@@ -425,3 +425,28 @@ every harness in the simulator from a random-stimulus testbench
 concurrent forms are checked too. The joined FIFO-and-stream proof is bounded
 (depth 18); the others are unbounded at the sizes that ``formal/README.rst``
 gives.
+
+The exact sums of the prefix adders and the carry-save trees are proved too,
+at every size that the elaborated design uses. ``formal/adder_sizes.py`` lists
+those sizes from the elaboration, and ``make formal`` fails when the proof file
+misses one. The top-level testbench defines ``MBT_ADDERS_PROVED`` in
+``dv/top/bench.f``, which leaves out the RTL's two immediate assertions
+``sum_exact_a`` and ``tree_exact_a``, because the proofs cover them and they
+were evaluated on every input change of several hundred adders and trees. The
+unit testbenches keep them.
+
+Gate level
+----------
+
+The synthesized netlist of the whole design is simulated with the ASAP7 cell
+models and our own models of the RAM macros, outside CI. ``make gl-reset``
+starts every register at x and checks in four states that the netlist leaves
+reset with every control output known and answers APB reads. ``make gl-top``
+runs one test of the top-level testbench on the netlist in two states, with
+the testbench's own stimulus and checks and ``check.py``, and ``make gl`` runs
+both with the main-path test ``main_lock_centre`` as the release run.
+``dv/gl/mbt_top_gl.sv`` takes the place of ``mbt_top``. It gives the
+testbench the block ports that it reads by name, and it passes the
+testbench's reset to the netlist on the next falling clock edge, which the
+compiled simulation needs. The run times and the last results are in
+``tools/README.rst``.
