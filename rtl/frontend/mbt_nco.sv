@@ -26,7 +26,6 @@ module mbt_nco
   localparam int unsigned F2_W = FREQ_W - F0_W - F1_W;
   localparam int unsigned R0_W = 16;
   localparam int unsigned R1_W = RATE_W - R0_W;
-  localparam int unsigned ACC_W = PHASE_W / 2;
   localparam int unsigned GRID = 36;
   localparam int unsigned COARSE_W = FREQ_W - GRID;
   localparam int unsigned COARSE_HALF = COARSE_W / 2;
@@ -367,16 +366,27 @@ module mbt_nco
   // ---------------------------------------------------------------------------
   // Phase accumulator
   // ---------------------------------------------------------------------------
-  logic        [ACC_W-1:0] acc_0_q;
-  logic        [ACC_W-1:0] acc_1_q;
-  logic                    acc_carry_q;
-  logic        [  ACC_W:0] acc_0_sum;
-  phase_word_t             phase_word_q;
+  // Three chunks of 16 bits, one clock apart like the frequency. Chunk 0 adds
+  // frequency bits 16 to 31 at position 1, chunk 1 bits 32 to 47 at position 2
+  // and chunk 2 bits 48 to 63 at position 3.
+  localparam int unsigned CHUNK_W = PHASE_W / 3;
+  localparam int unsigned SPLIT_W = F1_W - CHUNK_W;
+  localparam int unsigned WORD_LOW_W = 2 * CHUNK_W - PHASE_W / 2;
+  localparam int unsigned WORD_HIGH_W = PHASE_WORD_W - WORD_LOW_W;
+
+  logic        [CHUNK_W-1:0] acc_0_q;
+  logic        [CHUNK_W-1:0] acc_1_q;
+  logic        [CHUNK_W-1:0] acc_2_q;
+  logic                      acc_carry_0_q;
+  logic                      acc_carry_1_q;
+  logic        [SPLIT_W-1:0] addend_1_low_q;
+  logic        [CHUNK_W-1:0] addend_2_acc_q;
+  phase_word_t               phase_word_q;
 
   // The accumulator adds gate the frequency with their own copies of the
   // valid flags, kept apart from the rest of the valid fan-out.
-  (* keep *)logic                    acc_0_valid_q;
-  (* keep *)logic                    acc_1_valid_q;
+  (* keep *)logic                      acc_0_valid_q;
+  (* keep *)logic                      acc_1_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,72 +398,116 @@ module mbt_nco
     end
   end
 
-  logic [ACC_W-1:0] acc_1_sum;
-  logic [ACC_W-1:0] theta_high;
-  logic             unused_acc_1_carry;
-  logic             unused_theta_carry;
+  logic [CHUNK_W-1:0] acc_0_sum;
+  logic [CHUNK_W-1:0] acc_1_sum;
+  logic [CHUNK_W-1:0] acc_2_sum;
+  logic               acc_0_carry;
+  logic               acc_1_carry;
+  logic               unused_acc_2_carry;
 
-  mbt_prefix_add u_acc_0_add (
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_acc_0_add (
       .a_i    (acc_0_q),
-      .b_i    (acc_0_valid_q ? freq_1_q : F1_W'(0)),
+      .b_i    (freq_1_q[CHUNK_W-1:0] & {CHUNK_W{acc_0_valid_q}}),
       .carry_i(1'b0),
-      .sum_o  (acc_0_sum[ACC_W-1:0]),
-      .carry_o(acc_0_sum[ACC_W])
+      .sum_o  (acc_0_sum),
+      .carry_o(acc_0_carry)
   );
 
-  mbt_prefix_add u_acc_1_add (
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_acc_1_add (
       .a_i    (acc_1_q),
-      .b_i    (acc_1_valid_q ? freq_2_q : F2_W'(0)),
-      .carry_i(acc_carry_q),
+      .b_i    ({freq_2_q[CHUNK_W-SPLIT_W-1:0] & {(CHUNK_W - SPLIT_W) {acc_1_valid_q}}, addend_1_low_q}),
+      .carry_i(acc_carry_0_q),
       .sum_o  (acc_1_sum),
-      .carry_o(unused_acc_1_carry)
+      .carry_o(acc_1_carry)
   );
 
-  // The phase word is added in three parts of 8 bits, the upper two formed
-  // for both carries and picked by the carries from below.
-  localparam int unsigned PART_W = ACC_W / 3;
-
-  logic [PART_W:0] theta_part_0;
-  logic [PART_W:0] theta_part_1;
-  logic [PART_W:0] theta_part_1_carried;
-  logic [PART_W-1:0] theta_part_2;
-  logic [PART_W-1:0] theta_part_2_carried;
-  logic theta_carry_1;
-
-  assign theta_part_0 = (PART_W + 1)'(acc_1_q[PART_W-1:0])
-      + (PART_W + 1)'(phase_word_q[PART_W-1:0]);
-  assign theta_part_1 = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])
-      + (PART_W + 1)'(phase_word_q[PART_W+:PART_W]);
-  assign theta_part_1_carried = (PART_W + 1)'(acc_1_q[PART_W+:PART_W])
-      + (PART_W + 1)'(phase_word_q[PART_W+:PART_W]) + (PART_W + 1)'(1);
-  assign theta_part_2 = acc_1_q[ACC_W-1-:PART_W] + phase_word_q[ACC_W-1-:PART_W];
-  assign theta_part_2_carried = acc_1_q[ACC_W-1-:PART_W] + phase_word_q[ACC_W-1-:PART_W]
-      + PART_W'(1);
-  assign theta_carry_1 = theta_part_0[PART_W] ? theta_part_1_carried[PART_W] : theta_part_1[PART_W];
-  assign theta_high = {
-    theta_carry_1 ? theta_part_2_carried : theta_part_2,
-    theta_part_0[PART_W] ? theta_part_1_carried[PART_W-1:0] : theta_part_1[PART_W-1:0],
-    theta_part_0[PART_W-1:0]
-  };
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_acc_2_add (
+      .a_i    (acc_2_q),
+      .b_i    (addend_2_acc_q),
+      .carry_i(acc_carry_1_q),
+      .sum_o  (acc_2_sum),
+      .carry_o(unused_acc_2_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_0_q      <= '0;
-      acc_1_q      <= '0;
-      acc_carry_q  <= 1'b0;
-      phase_word_q <= '0;
+      acc_0_q        <= '0;
+      acc_1_q        <= '0;
+      acc_2_q        <= '0;
+      acc_carry_0_q  <= 1'b0;
+      acc_carry_1_q  <= 1'b0;
+      addend_1_low_q <= '0;
+      addend_2_acc_q <= '0;
+      phase_word_q   <= '0;
     end else begin
-      acc_0_q      <= acc_0_sum[ACC_W-1:0];
-      acc_carry_q  <= acc_0_sum[ACC_W];
-      acc_1_q      <= acc_1_sum;
-      phase_word_q <= phase_word_i;
+      acc_0_q        <= acc_0_sum;
+      acc_carry_0_q  <= acc_0_carry;
+      acc_1_q        <= acc_1_sum;
+      acc_carry_1_q  <= acc_1_carry;
+      acc_2_q        <= acc_2_sum;
+      addend_1_low_q <= valid_pos_q[1] ? freq_1_q[F1_W-1-:SPLIT_W] : '0;
+      addend_2_acc_q <= valid_pos_q[2] ? freq_2_q[F2_W-1-:CHUNK_W] : '0;
+      phase_word_q   <= phase_word_i;
     end
   end
+
+  // Output phase
+  // The top chunk of a sample is added only one clock after its theta is due,
+  // so theta takes that add's result directly, with the phase word folded in
+  // by a carry-save level. The carry of the phase word's low part out of
+  // chunk 1 picks one of two adds, so it stays off the add itself.
+  logic [WORD_LOW_W:0] theta_1_high;
+  logic [CHUNK_W-1:0] theta_2_level_sum;
+  logic [CHUNK_W-1:0] theta_2_level_carry;
+  logic [CHUNK_W-1:0] theta_2_sum;
+  logic [CHUNK_W-1:0] theta_2_sum_carried;
+  logic [CHUNK_W-1:0] theta_2;
+  logic unused_theta_2_carry;
+  logic unused_theta_2_carried_carry;
+
+  assign theta_1_high = (WORD_LOW_W + 1)'(acc_1_q[CHUNK_W-1-:WORD_LOW_W])
+      + (WORD_LOW_W + 1)'(phase_word_q[WORD_LOW_W-1:0]);
+
+  assign theta_2_level_sum = acc_2_q ^ addend_2_acc_q ^ phase_word_q[PHASE_WORD_W-1-:WORD_HIGH_W];
+  assign theta_2_level_carry = {
+    acc_2_q[CHUNK_W-2:0] & addend_2_acc_q[CHUNK_W-2:0]
+        | acc_2_q[CHUNK_W-2:0] & phase_word_q[WORD_LOW_W+:CHUNK_W-1]
+        | addend_2_acc_q[CHUNK_W-2:0] & phase_word_q[WORD_LOW_W+:CHUNK_W-1],
+    1'b0
+  };
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_theta_2_add (
+      .a_i    (theta_2_level_sum),
+      .b_i    (theta_2_level_carry),
+      .carry_i(acc_carry_1_q),
+      .sum_o  (theta_2_sum),
+      .carry_o(unused_theta_2_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_theta_2_carried_add (
+      .a_i    (theta_2_level_sum),
+      .b_i    ({theta_2_level_carry[CHUNK_W-1:1], 1'b1}),
+      .carry_i(acc_carry_1_q),
+      .sum_o  (theta_2_sum_carried),
+      .carry_o(unused_theta_2_carried_carry)
+  );
+
+  assign theta_2 = theta_1_high[WORD_LOW_W] ? theta_2_sum_carried : theta_2_sum;
 
   // ---------------------------------------------------------------------------
   // Deskew
   // ---------------------------------------------------------------------------
-  logic  [ACC_W-1:0] acc_0_late_q;
+  logic  [CHUNK_W-1:0] acc_0_late_q;
   logic  [ F1_W-1:0] freq_1_late_q;
   logic  [ F0_W-1:0] freq_0_late_q;
   logic  [ F0_W-1:0] freq_0_later_q;
@@ -486,7 +540,7 @@ module mbt_nco
       rate_0_later_q <= rate_0_late_q;
       rate_1_late_q  <= rate_1_q;
       theta_valid_o  <= valid_pos_q[2];
-      theta_o        <= {theta_high, acc_0_late_q};
+      theta_o        <= {theta_2, theta_1_high[WORD_LOW_W-1:0], acc_1_q[CHUNK_W-WORD_LOW_W-1:0], acc_0_late_q};
     end
   end
 
