@@ -102,7 +102,7 @@ module mbt_cic_comb
   logic  [7:0] low_8_in;
   logic  [6:0] low_9_in;
   logic  [6:0] low_10_in;
-  high_t       high_6_in;
+  high_t       high_6_q;
 
   logic  [9:0] delay_lo_6_q  [LANES];
   logic  [8:0] delay_lo_7_q  [LANES];
@@ -133,7 +133,6 @@ module mbt_cic_comb
   assign low_8_in  = low_7_q;
   assign low_9_in  = low_8_q;
   assign low_10_in = low_9_q;
-  assign high_6_in = value_i[job_q[1].lane][33:14];
 
   // The next comb drops the LSB of combs 6 to 8, so only its borrow is formed
   logic [2:0] drop_borrow;
@@ -151,7 +150,7 @@ module mbt_cic_comb
   assign diff_10 = {1'b0, low_10_in} - {1'b0, delay_lo_10_q[job_q[4].lane]};
 
   always_comb begin
-    high_in[0] = high_6_in;
+    high_in[0] = high_6_q;
     for (int n = 1; n < 5; n++) high_in[n] = high_q[n-1];
   end
 
@@ -161,10 +160,14 @@ module mbt_cic_comb
   // stale read.
   high_t delay_hi_read_q[5];
 
+  // The input's high word is read with the issue too. The integrators load
+  // it in the clock of the start, and it holds until their next take.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      high_6_q <= '0;
       for (int n = 0; n < 5; n++) delay_hi_read_q[n] <= '0;
     end else begin
+      high_6_q          <= value_i[issue.lane][33:14];
       delay_hi_read_q[0] <= delay_hi_q[0][issue.lane];
       for (int n = 1; n < 5; n++) delay_hi_read_q[n] <= delay_hi_q[n][job_q[n].lane];
     end
@@ -182,6 +185,11 @@ module mbt_cic_comb
         .sum_o  (high_diff[n]),
         .carry_o(unused_high_carry)
     );
+
+    if (n == 0) begin : g_input_check
+      `MBT_ASSERT(input_read_current_a, job_q[1].valid |-> high_6_q == value_i[job_q[1].lane][33:14],
+                  clk_i, rst_ni)
+    end
 
     `MBT_ASSERT(delay_read_current_a,
                 job_q[n+1].valid |-> delay_hi_read_q[n] == delay_hi_q[n][job_q[n+1].lane], clk_i,
