@@ -105,6 +105,8 @@ module mbt_halfband_engine
   lane_sample_t               stage_in       [STAGES];
   lane_sample_t               feedback;
   logic         [STAGE_W-1:0] feedback_stage;
+  logic         [ STAGES-1:0] feedback_target_q;
+  logic                       to_next_q;
 
   always_comb begin
     for (int s = 0; s < STAGES; s++) begin
@@ -114,7 +116,7 @@ module mbt_halfband_engine
       stage_in[0] = lane_i;
     end
     for (int s = 1; s < STAGES; s++) begin
-      if (feedback.valid && 32'(feedback_stage) == s - 1) begin
+      if (feedback.valid && feedback_target_q[s]) begin
         stage_in[s] = feedback;
       end
     end
@@ -635,20 +637,34 @@ module mbt_halfband_engine
   end
 
   // Output routing
+  // The stage that takes an output is decoded from the tag a clock ahead,
+  // which keeps the decode off the path from the output to the RAM address.
+  // The stage count may be a clock old here, but it changes only with a
+  // flush, and the flush shadow holds back the outputs of the next two clocks.
   logic out_ready;
   logic out_valid;
-  logic to_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feedback_target_q <= '0;
+      to_next_q         <= 1'b0;
+    end else begin
+      for (int s = 0; s < STAGES; s++) begin
+        feedback_target_q[s] <= s > 0 && 32'(tag_q[TAG_DELAY-2].stage) == s - 1;
+      end
+      to_next_q <= (32'(tag_q[TAG_DELAY-2].stage) + 1) < 32'(active_q);
+    end
+  end
 
   assign out_ready = round_valid && !(|flush_shadow_q);
   assign out_valid = out_ready && !flush_i;
   assign feedback_stage = tag_q[TAG_DELAY-1].stage;
-  assign to_next = (32'(feedback_stage) + 1) < 32'(active_q);
 
   always_comb begin
-    feedback.valid = out_ready && to_next;
+    feedback.valid = out_ready && to_next_q;
     feedback.lane  = tag_q[TAG_DELAY-1].lane;
     feedback.data  = round_data;
-    lane_o.valid   = out_valid && !to_next;
+    lane_o.valid   = out_valid && !to_next_q;
     lane_o.lane    = tag_q[TAG_DELAY-1].lane;
     lane_o.data    = round_data;
   end
@@ -683,6 +699,9 @@ module mbt_halfband_engine
     `MBT_ASSERT(hb_read_before_write_a, !read_pending_hazard[k], clk_i, rst_ni)
   end
 
+  `MBT_ASSERT(hb_feedback_target_a,
+              feedback.valid |-> feedback_target_q == STAGES'(1) << (feedback_stage + 1'b1), clk_i,
+              rst_ni)
   `MBT_ASSERT(hb_pair_banks_a, read_pair |-> (taps.a.bank != taps.b.bank), clk_i, rst_ni)
   `MBT_ASSERT(hb_one_grant_a, $onehot0(grant), clk_i, rst_ni)
   `MBT_ASSERT(hb_active_range_a, 32'(active_q) <= STAGES, clk_i, rst_ni)
