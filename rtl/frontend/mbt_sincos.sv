@@ -208,27 +208,49 @@ module mbt_sincos
     end
   end
 
-  function automatic entry_t add_step(entry_t entry, top_t top_up, top_t top_down, step_t step,
-                                      logic carry_in);
-    logic [STEP_W:0] low;
-    top_t            top;
-    low = (STEP_W + 1)'(entry[STEP_W-1:0]) + (STEP_W + 1)'(step) + (STEP_W + 1)'(carry_in);
-    top = entry[TABLE_W-1:STEP_W];
+  // The low add is built as a prefix add, because a plain add here can end as
+  // a ripple chain that leaves too little slack for the top select after it.
+  function automatic entry_t add_step(top_t top_now, top_t top_up, top_t top_down, step_t step,
+                                      logic [STEP_W:0] low);
+    top_t top;
+    top = top_now;
     if (low[STEP_W] && !step[STEP_W-1]) top = top_up;
     if (!low[STEP_W] && step[STEP_W-1]) top = top_down;
     return {top, low[STEP_W-1:0]};
   endfunction
 
+  logic        [  STEP_W:0] sine_low;
+  logic        [  STEP_W:0] cosine_low;
   entry_t                   sine_total;
   entry_t                   cosine_total;
   logic signed [SINE_W-1:0] sine_first_q;
   logic signed [SINE_W-1:0] cosine_first_q;
 
+  mbt_prefix_add #(
+      .WIDTH(STEP_W)
+  ) u_sine_low_add (
+      .a_i    (sine_q[3][STEP_W-1:0]),
+      .b_i    (sine_step_q),
+      .carry_i(sine_carry_in_q),
+      .sum_o  (sine_low[STEP_W-1:0]),
+      .carry_o(sine_low[STEP_W])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(STEP_W)
+  ) u_cosine_low_add (
+      .a_i    (cosine_q[3][STEP_W-1:0]),
+      .b_i    (cosine_step_q),
+      .carry_i(cosine_carry_in_q),
+      .sum_o  (cosine_low[STEP_W-1:0]),
+      .carry_o(cosine_low[STEP_W])
+  );
+
   assign sine_total = add_step(
-      sine_q[3], sine_top_up_q, sine_top_down_q, sine_step_q, sine_carry_in_q
+      sine_q[3][TABLE_W-1:STEP_W], sine_top_up_q, sine_top_down_q, sine_step_q, sine_low
   );
   assign cosine_total = add_step(
-      cosine_q[3], cosine_top_up_q, cosine_top_down_q, cosine_step_q, cosine_carry_in_q
+      cosine_q[3][TABLE_W-1:STEP_W], cosine_top_up_q, cosine_top_down_q, cosine_step_q, cosine_low
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
