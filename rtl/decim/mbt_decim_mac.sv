@@ -180,18 +180,35 @@ module mbt_decim_mac #(
   end
 
   // Upper chunk
+  // Both carries from the lower chunk are added ahead and the carry only
+  // selects, because a carry-in can be built to ripple across the whole add.
   logic [CHUNK_W-1:0] high_total;
-  logic               unused_high_carry;
+  logic [CHUNK_W-1:0] high_plain;
+  logic [CHUNK_W-1:0] high_carried;
+  logic               unused_high_plain_carry;
+  logic               unused_high_carried_carry;
 
   mbt_prefix_add #(
       .WIDTH(CHUNK_W)
   ) u_high_add (
       .a_i    (high_sum_q),
       .b_i    (high_carry_q),
-      .carry_i(low_carry_q),
-      .sum_o  (high_total),
-      .carry_o(unused_high_carry)
+      .carry_i(1'b0),
+      .sum_o  (high_plain),
+      .carry_o(unused_high_plain_carry)
   );
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_high_carried_add (
+      .a_i    (high_sum_q),
+      .b_i    (high_carry_q),
+      .carry_i(1'b1),
+      .sum_o  (high_carried),
+      .carry_o(unused_high_carried_carry)
+  );
+
+  assign high_total = low_carry_q ? high_carried : high_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
