@@ -1,9 +1,9 @@
 // Exact product of two 33-bit operands with a signed power-of-two scale
 //
 // The four 17 x 17 limb products go through one multiplier in turn, each
-// formed from four 9 x 9 pieces, and a chunked accumulator takes the outer
-// and middle pieces of each limb product as two addends, so the product is
-// exact before the final shift. The result is floor(a * b * 2^shift), and
+// formed from four 9 x 9 pieces of two half pieces each, and a chunked
+// accumulator takes the outer and middle pieces of each limb product as two
+// addends, so the product is exact before the final shift. The result is floor(a * b * 2^shift), and
 // the latency is fixed.
 module mbt_scale_mult #(
     parameter int unsigned OP_W  = 33,
@@ -67,45 +67,81 @@ module mbt_scale_mult #(
     end
   end
 
-  // Limb feed, steps 0 to 3
+  // Limb feed, from the start clock to step 2
+  // The first limb pair is taken straight from the operand inputs in the
+  // start clock, because the pieces need one more stage than the feed had and
+  // the latency must not change.
   logic       feed;
   logic [1:0] pair;
   logic [1:0] weight_q;
-  logic [1:0] token_q;
-  logic [1:0] first_q;
+  logic [2:0] token_q;
+  logic [2:0] first_q;
 
-  assign feed = busy_q && step_q < 4'd4;
-  assign pair = step_q[1:0];
+  assign feed = start_i || (busy_q && step_q < 4'd3);
+  assign pair = start_i ? 2'd0 : step_q[1:0] + 2'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= '0;
       first_q <= '0;
     end else begin
-      token_q <= {token_q[0], feed};
-      first_q <= {first_q[0], feed && pair == 2'd0};
+      token_q <= {token_q[1:0], feed};
+      first_q <= {first_q[1:0], start_i};
     end
   end
 
-  // Every piece takes its own copy of the operand halves, index 0 for the
-  // piece with the other low half and 1 for the one with the other high half,
-  // so that no operand flop drives two arrays
+  // Every half piece takes its own copy of the operand halves, so that no
+  // operand flop drives two arrays. The second operand of a piece is split
+  // in nibbles, and each nibble feeds one array only.
   logic signed [MUL_W-1:0] limb_a;
   logic signed [MUL_W-1:0] limb_b;
-  (* keep *) logic [1:0][LOW_W-1:0] a_low_q;
+  logic signed [MUL_W-1:0] first_a;
+  logic signed [MUL_W-1:0] first_b;
+  logic signed [MUL_W-1:0] next_a;
+  logic signed [MUL_W-1:0] next_b;
+  (* keep *) logic [3:0][LOW_W-1:0] a_low_q;
   (* keep *) logic [1:0][LOW_W-1:0] b_low_q;
-  (* keep *) logic [1:0][HIGH_W-1:0] a_high_q;
+  (* keep *) logic [3:0][HIGH_W-1:0] a_high_q;
   (* keep *) logic [1:0][HIGH_W-1:0] b_high_q;
 
-  assign limb_a = pair[1] ? MUL_W'(a_q[OP_W-1:LIMB_W]) : $signed({1'b0, a_q[LIMB_W-1:0]});
-  assign limb_b = pair[0] ? MUL_W'(b_q[OP_W-1:LIMB_W]) : $signed({1'b0, b_q[LIMB_W-1:0]});
+  assign first_a = $signed({1'b0, a_i[LIMB_W-1:0]});
+  assign first_b = $signed({1'b0, b_i[LIMB_W-1:0]});
+  assign next_a  = pair[1] ? MUL_W'(a_q[OP_W-1:LIMB_W]) : $signed({1'b0, a_q[LIMB_W-1:0]});
+  assign next_b  = pair[0] ? MUL_W'(b_q[OP_W-1:LIMB_W]) : $signed({1'b0, b_q[LIMB_W-1:0]});
+  assign limb_a  = start_i ? first_a : next_a;
+  assign limb_b  = start_i ? first_b : next_b;
 
   always_ff @(posedge clk_i) begin
-    a_low_q  <= {2{limb_a[LOW_W-1:0]}};
+    a_low_q  <= {4{limb_a[LOW_W-1:0]}};
     b_low_q  <= {2{limb_b[LOW_W-1:0]}};
-    a_high_q <= {2{limb_a[MUL_W-1:LOW_W]}};
+    a_high_q <= {4{limb_a[MUL_W-1:LOW_W]}};
     b_high_q <= {2{limb_b[MUL_W-1:LOW_W]}};
     weight_q <= 2'(pair[1]) + 2'(pair[0]);
+  end
+
+  // Half pieces, by the low and high nibble of the second operand
+  localparam int unsigned NIBBLE_W = 4;
+
+  logic        [LOW_W+NIBBLE_W-1:0] half_ll_lo_q;
+  logic        [LOW_W+NIBBLE_W-1:0] half_ll_hi_q;
+  logic        [LOW_W+NIBBLE_W-1:0] half_lh_lo_q;
+  logic signed [       PIECE_W-1:0] half_lh_hi_q;
+  logic signed [       PIECE_W-1:0] half_hl_lo_q;
+  logic signed [       PIECE_W-1:0] half_hl_hi_q;
+  logic signed [       PIECE_W-1:0] half_hh_lo_q;
+  logic signed [       PIECE_W-1:0] half_hh_hi_q;
+  logic        [               1:0] weight_h_q;
+
+  always_ff @(posedge clk_i) begin
+    half_ll_lo_q <= a_low_q[0] * b_low_q[0][NIBBLE_W-1:0];
+    half_ll_hi_q <= a_low_q[1] * b_low_q[0][LOW_W-1:NIBBLE_W];
+    half_lh_lo_q <= a_low_q[2] * b_high_q[0][NIBBLE_W-1:0];
+    half_lh_hi_q <= PIECE_W'($signed({1'b0, a_low_q[3]}) * $signed(b_high_q[0][HIGH_W-1:NIBBLE_W]));
+    half_hl_lo_q <= PIECE_W'($signed(a_high_q[0]) * $signed({1'b0, b_low_q[1][NIBBLE_W-1:0]}));
+    half_hl_hi_q <= PIECE_W'($signed(a_high_q[1]) * $signed({1'b0, b_low_q[1][LOW_W-1:NIBBLE_W]}));
+    half_hh_lo_q <= PIECE_W'($signed(a_high_q[2]) * $signed({1'b0, b_high_q[1][NIBBLE_W-1:0]}));
+    half_hh_hi_q <= PIECE_W'($signed(a_high_q[3]) * $signed(b_high_q[1][HIGH_W-1:NIBBLE_W]));
+    weight_h_q <= weight_q;
   end
 
   // Pieces: low 8 bits unsigned, high 9 bits signed
@@ -116,11 +152,11 @@ module mbt_scale_mult #(
   logic        [        1:0] weight_p_q;
 
   always_ff @(posedge clk_i) begin
-    piece_ll_q <= a_low_q[0] * b_low_q[0];
-    piece_lh_q <= $signed({1'b0, a_low_q[1]}) * $signed(b_high_q[0]);
-    piece_hl_q <= $signed(a_high_q[0]) * $signed({1'b0, b_low_q[1]});
-    piece_hh_q <= $signed(a_high_q[1]) * $signed(b_high_q[1]);
-    weight_p_q <= weight_q;
+    piece_ll_q <= (2 * LOW_W)'(half_ll_lo_q) + ((2 * LOW_W)'(half_ll_hi_q) << NIBBLE_W);
+    piece_lh_q <= $signed(PIECE_W'(half_lh_lo_q)) + (half_lh_hi_q <<< NIBBLE_W);
+    piece_hl_q <= half_hl_lo_q + (half_hl_hi_q <<< NIBBLE_W);
+    piece_hh_q <= half_hh_lo_q + (half_hh_hi_q <<< NIBBLE_W);
+    weight_p_q <= weight_h_q;
   end
 
   // Aligned addends, zero between limb products
@@ -134,7 +170,7 @@ module mbt_scale_mult #(
     if (!rst_ni) begin
       outer_q  <= '0;
       middle_q <= '0;
-    end else if (token_q[1]) begin
+    end else if (token_q[2]) begin
       outer_q  <= OUT_W'($signed({piece_hh_q, piece_ll_q})) <<< (LIMB_W * weight_p_q);
       middle_q <= OUT_W'(middle) <<< (LOW_W + LIMB_W * weight_p_q);
     end else begin
@@ -154,7 +190,7 @@ module mbt_scale_mult #(
     if (!rst_ni) begin
       clear_q <= '0;
     end else begin
-      clear_q <= {CHUNKS{first_q[1]}};
+      clear_q <= {CHUNKS{first_q[2]}};
     end
   end
 
