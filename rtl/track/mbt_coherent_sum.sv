@@ -89,6 +89,22 @@ module mbt_coherent_sum
   endfunction
 
   // Low chunk
+  // The add takes a copy of the running sum that is already cleared between
+  // sums, because the clear by first missed the clock in front of the add.
+  // Samples are never in consecutive clocks, so the copy is one clock behind.
+  logic [LOW_W-1:0] base_re_q;
+  logic [LOW_W-1:0] base_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_re_q <= '0;
+      base_im_q <= '0;
+    end else begin
+      base_re_q <= (active_q && !restart_i) ? low_re_q : '0;
+      base_im_q <= (active_q && !restart_i) ? low_im_q : '0;
+    end
+  end
+
   logic [LOW_W-1:0] low_sum_re;
   logic [LOW_W-1:0] low_sum_im;
   logic             low_carry_re;
@@ -97,7 +113,7 @@ module mbt_coherent_sum
   mbt_prefix_add #(
       .WIDTH(LOW_W)
   ) u_low_re (
-      .a_i    (first ? '0 : low_re_q),
+      .a_i    (base_re_q),
       .b_i    (set_i.ch[0].re),
       .carry_i(1'b0),
       .sum_o  (low_sum_re),
@@ -107,7 +123,7 @@ module mbt_coherent_sum
   mbt_prefix_add #(
       .WIDTH(LOW_W)
   ) u_low_im (
-      .a_i    (first ? '0 : low_im_q),
+      .a_i    (base_im_q),
       .b_i    (set_i.ch[0].im),
       .carry_i(1'b0),
       .sum_o  (low_sum_im),
@@ -188,5 +204,9 @@ module mbt_coherent_sum
   end
 
   `MBT_ASSERT(sample_spacing_a, high_pending_q |-> !set_i.valid, clk_i, rst_ni)
+  `MBT_ASSERT(
+      base_cleared_a,
+      sample |-> base_re_q == (first ? '0 : low_re_q) && base_im_q == (first ? '0 : low_im_q),
+      clk_i, rst_ni)
 
 endmodule
