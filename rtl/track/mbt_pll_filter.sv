@@ -159,66 +159,52 @@ module mbt_pll_filter
   // Frequency and written-frequency accumulator
   freq_t nu_next;
   logic  freq_clear;
-  logic  freq_add;
   wide_t freq_addend;
   wide_t freq_sum;
   logic  rate_clear;
-  logic  rate_add;
   wide_t rate_addend;
   wide_t rate_sum;
 
   // The accumulator inputs are chosen a clock ahead and registered, so that
   // the chunk adds start from flops. Every source is settled a clock before
   // its step. At COMMIT_STEP the state is taken from nu_next, which nu_q
-  // loads in the same clock.
+  // loads in the same clock. An addend is zero in every clock without an add,
+  // so the accumulators add in every clock and need no add gate.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_clear  <= 1'b0;
-      freq_add    <= 1'b0;
       freq_addend <= '0;
       rate_clear  <= 1'b0;
-      rate_add    <= 1'b0;
       rate_addend <= '0;
     end else begin
       freq_clear  <= 1'b0;
-      freq_add    <= 1'b0;
       freq_addend <= '0;
       rate_clear  <= 1'b0;
-      rate_add    <= 1'b0;
       rate_addend <= '0;
       if (busy_q) begin
         unique case (step_q)
           STEP_W'(MULT_STEP - 1): begin
             freq_clear  <= 1'b1;
-            freq_add    <= 1'b1;
             freq_addend <= WIDE_W'(nu_base_q);
             rate_clear  <= 1'b1;
-            rate_add    <= 1'b1;
             rate_addend <= WIDE_W'(rho_base_q);
           end
           STEP_W'(MULT_STEP): begin
-            freq_add    <= 1'b1;
             freq_addend <= ramp;
-            rate_add    <= 1'b1;
             rate_addend <= rate_step;
           end
           STEP_W'(MULT_STEP + 1): begin
-            freq_add    <= 1'b1;
             freq_addend <= freq_step;
-            rate_add    <= 1'b1;
             rate_addend <= fll_rate_step_i;
           end
           STEP_W'(MULT_STEP + 2): begin
-            freq_add    <= 1'b1;
             freq_addend <= fll_freq_step_i;
           end
           STEP_W'(COMMIT_STEP): begin
             freq_clear  <= 1'b1;
-            freq_add    <= 1'b1;
             freq_addend <= WIDE_W'(nu_next);
           end
           STEP_W'(COMMIT_STEP + 1): begin
-            freq_add    <= 1'b1;
             freq_addend <= prop;
           end
           default: ;
@@ -231,7 +217,7 @@ module mbt_pll_filter
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (freq_clear),
-      .add_i    (freq_add),
+      .add_i    (1'b1),
       .addend_i (freq_addend),
       .sum_o    (freq_sum),
       .settled_o(unused_settled_5)
@@ -241,7 +227,7 @@ module mbt_pll_filter
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (rate_clear),
-      .add_i    (rate_add),
+      .add_i    (1'b1),
       .addend_i (rate_addend),
       .sum_o    (rate_sum),
       .settled_o(unused_settled_6)
