@@ -61,7 +61,7 @@ module mbt_cordic
 
   // Iterations
   // The adds are prefix adds, because a 24-bit ripple add behind the fan-out
-  // of the sign does not fit one clock. Both results of the x and y adds are
+  // of the sign does not fit one clock. Both results of the x, y and z adds are
   // formed and the sign of y picks one at the end, so the sign's fan-out is
   // off the carry path.
   for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_stage
@@ -72,13 +72,16 @@ module mbt_cordic
     logic        [23:0] y_up;
     logic        [23:0] y_down;
     logic        [23:0] z_next;
+    logic        [23:0] z_up;
+    logic        [23:0] z_down;
     logic        [23:0] x_up;
     logic        [23:0] x_down;
     logic               unused_carry_x_up;
     logic               unused_carry_x_down;
     logic               unused_carry_up;
     logic               unused_carry_down;
-    logic               unused_carry_z;
+    logic               unused_carry_z_up;
+    logic               unused_carry_z_down;
 
     assign x_shifted = x_q[i] >>> i;
     assign y_shifted = y_q[i] >>> i;
@@ -129,13 +132,25 @@ module mbt_cordic
 
     mbt_prefix_add #(
         .WIDTH(24)
-    ) u_z_add (
+    ) u_z_up_add (
         .a_i    (z_q[i]),
-        .b_i    (negative_q[i][2] ? -CORDIC_ANGLE[i] : CORDIC_ANGLE[i]),
+        .b_i    (CORDIC_ANGLE[i]),
         .carry_i(1'b0),
-        .sum_o  (z_next),
-        .carry_o(unused_carry_z)
+        .sum_o  (z_up),
+        .carry_o(unused_carry_z_up)
     );
+
+    mbt_prefix_add #(
+        .WIDTH(24)
+    ) u_z_down_add (
+        .a_i    (z_q[i]),
+        .b_i    (-CORDIC_ANGLE[i]),
+        .carry_i(1'b0),
+        .sum_o  (z_down),
+        .carry_o(unused_carry_z_down)
+    );
+
+    assign z_next = negative_q[i][2] ? z_down : z_up;
 
     always_ff @(posedge clk_i) begin
       tag_q[i+1] <= tag_q[i];
