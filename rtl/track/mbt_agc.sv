@@ -129,6 +129,23 @@ module mbt_agc
       .carry_o(unused_cross_carry)
   );
 
+  // The cross product joins above bit HALF_W, so the low bits pass and the
+  // rest is one prefix add, because the plain 32-bit add missed the clock.
+  localparam int unsigned UPPER_W = 2 * SQUARE_W - HALF_W - 1;
+
+  logic [UPPER_W-1:0] square_upper;
+  logic               unused_square_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(UPPER_W)
+  ) u_square_add (
+      .a_i    ({square_high_q, square_low_q[SQUARE_W-1:HALF_W+1]}),
+      .b_i    (UPPER_W'(square_cross_q)),
+      .carry_i(1'b0),
+      .sum_o  (square_upper),
+      .carry_o(unused_square_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     mul_in_q <= mul_next;
     cross_sum_q <= cross_sum;
@@ -136,9 +153,7 @@ module mbt_agc
     square_low_q <= mul_in_q[HALF_W-1:0] * mul_in_q[HALF_W-1:0];
     square_high_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed(mul_in_q[SQUARE_W-1:HALF_W]);
     square_cross_q <= $signed(cross_total);
-    square_qq <= $signed(
-        {square_high_q, square_low_q}
-    ) + ((2 * SQUARE_W)'(square_cross_q) <<< (HALF_W + 1));
+    square_qq <= {square_upper, square_low_q[HALF_W:0]};
     if (detect_q[4]) begin
       square_re_q <= square_qq;
     end
@@ -203,20 +218,25 @@ module mbt_agc
   // ---------------------------------------------------------------------------
   // Gain loop
   // ---------------------------------------------------------------------------
-  // The limit tests compare the step with the room left below each limit, so
-  // that they run beside the add of the step instead of after it. Neither
-  // side overflows LOOP_W bits, so the tests match those on the new gain.
+  // The limit tests take the sign of gain + step - GAIN_MIN and of
+  // gain_max - gain - step. Each of the three terms is reduced to two words
+  // by one carry-save row and ends in one prefix add, so that the tests run
+  // beside the add of the step instead of after it. Neither sum overflows
+  // LOOP_W bits, so the tests match those on the new gain.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
   logic        [LOOP_W-1:0] gain_error;
   logic signed [LOOP_W-1:0] gain_step;
   logic        [LOOP_W-1:0] gain_next;
-  logic        [LOOP_W-1:0] room_low;
-  logic        [LOOP_W-1:0] room_high;
+  logic        [LOOP_W-1:0] gain_wide;
+  logic        [LOOP_W-1:0] low_sum;
+  logic        [LOOP_W-1:0] low_carry;
+  logic        [LOOP_W-1:0] high_sum;
+  logic        [LOOP_W-1:0] high_carry;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
-  logic        [       5:0] unused_loop_carry;
+  logic        [       3:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
 
@@ -242,46 +262,51 @@ module mbt_agc
       .carry_o(unused_loop_carry[1])
   );
 
-  // Room to each limit
+  // Carry-save rows, the two +1 of the negations in the free carry bit and
+  // in the carry in
+  logic [LOOP_W-1:0] low_limit;
+  logic [LOOP_W-1:0] high_limit;
+  logic [LOOP_W-1:0] step_bits;
+
+  assign gain_wide = LOOP_W'(gain_q);
+  assign step_bits = gain_step;
+  assign low_limit = ~LOOP_W'(GAIN_MIN) + LOOP_W'(1);
+  assign high_limit = LOOP_W'(cfg_i.gain_max);
+
+  assign low_sum = gain_wide ^ step_bits ^ low_limit;
+  assign low_carry = {
+    (gain_wide[LOOP_W-2:0] & step_bits[LOOP_W-2:0])
+        | (gain_wide[LOOP_W-2:0] & low_limit[LOOP_W-2:0])
+        | (step_bits[LOOP_W-2:0] & low_limit[LOOP_W-2:0]),
+    1'b0
+  };
+  assign high_sum = high_limit ^ ~gain_wide ^ ~step_bits;
+  assign high_carry = {
+    (high_limit[LOOP_W-2:0] & ~gain_wide[LOOP_W-2:0])
+        | (high_limit[LOOP_W-2:0] & ~step_bits[LOOP_W-2:0])
+        | (~gain_wide[LOOP_W-2:0] & ~step_bits[LOOP_W-2:0]),
+    1'b1
+  };
+
+  // Limit tests, by the sign of each sum
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
-  ) u_room_low_add (
-      .a_i    (LOOP_W'(GAIN_MIN)),
-      .b_i    (~LOOP_W'(gain_q)),
-      .carry_i(1'b1),
-      .sum_o  (room_low),
+  ) u_low_test (
+      .a_i    (low_sum),
+      .b_i    (low_carry),
+      .carry_i(1'b0),
+      .sum_o  (below_low),
       .carry_o(unused_loop_carry[2])
   );
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
-  ) u_room_high_add (
-      .a_i    (LOOP_W'(cfg_i.gain_max)),
-      .b_i    (~LOOP_W'(gain_q)),
-      .carry_i(1'b1),
-      .sum_o  (room_high),
-      .carry_o(unused_loop_carry[3])
-  );
-
-  // Limit tests, by the sign of a difference
-  mbt_prefix_add #(
-      .WIDTH(LOOP_W)
-  ) u_low_test (
-      .a_i    (gain_step),
-      .b_i    (~room_low),
-      .carry_i(1'b1),
-      .sum_o  (below_low),
-      .carry_o(unused_loop_carry[4])
-  );
-
-  mbt_prefix_add #(
-      .WIDTH(LOOP_W)
   ) u_high_test (
-      .a_i    (room_high),
-      .b_i    (~gain_step),
+      .a_i    (high_sum),
+      .b_i    (high_carry),
       .carry_i(1'b1),
       .sum_o  (above_high),
-      .carry_o(unused_loop_carry[5])
+      .carry_o(unused_loop_carry[3])
   );
 
   assign limit_low  = below_low[LOOP_W-1];
