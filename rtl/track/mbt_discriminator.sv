@@ -185,19 +185,35 @@ module mbt_discriminator
   assign entry   = index[8] ? ~index[7:0] : index[7:0];
 
   // Frequency error as a prefix add, because the ripple subtract behind the
-  // empty select misses the clock
+  // empty select misses the clock. The difference is formed for the angle and
+  // for an empty sum, and the empty flag picks one after the add.
   logic [23:0] difference;
+  logic [23:0] angle_difference;
+  logic [23:0] empty_difference;
   logic        unused_carry;
+  logic        unused_empty_carry;
 
   mbt_prefix_add #(
       .WIDTH(24)
   ) u_difference (
-      .a_i    (phase),
+      .a_i    (angle),
       .b_i    (~prev_phase_q),
       .carry_i(1'b1),
-      .sum_o  (difference),
+      .sum_o  (angle_difference),
       .carry_o(unused_carry)
   );
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_empty_difference (
+      .a_i    ('0),
+      .b_i    (~prev_phase_q),
+      .carry_i(1'b1),
+      .sum_o  (empty_difference),
+      .carry_o(unused_empty_carry)
+  );
+
+  assign difference = angle_tag.empty ? empty_difference : angle_difference;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
