@@ -28,24 +28,60 @@ module mbt_wide_acc #(
 
   assign carry_into = {carry_q[CHUNKS-2:0], 1'b0};
 
+  // Each chunk forms the sum with and without the addend, and the add and
+  // clear flags pick a result after the adds, because either flag drives
+  // every bit and its fan-out in front of the carry path missed the clock.
   for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
-    logic [CHUNK_W-1:0] base;
     logic [CHUNK_W-1:0] addend;
-    logic               carry_in;
+    logic [CHUNK_W-1:0] full_sum;
+    logic [CHUNK_W-1:0] hold_sum;
+    logic               full_carry;
+    logic               hold_carry;
 
-    assign base     = clear_i ? '0 : chunk_q[i];
-    assign addend   = add_i ? addend_i[i*CHUNK_W+:CHUNK_W] : '0;
-    assign carry_in = clear_i ? 1'b0 : carry_into[i];
+    assign addend = addend_i[i*CHUNK_W+:CHUNK_W];
 
     mbt_prefix_add #(
         .WIDTH(CHUNK_W)
     ) u_add (
-        .a_i    (base),
+        .a_i    (chunk_q[i]),
         .b_i    (addend),
-        .carry_i(carry_in),
-        .sum_o  (chunk_sum[i]),
-        .carry_o(chunk_carry[i])
+        .carry_i(carry_into[i]),
+        .sum_o  (full_sum),
+        .carry_o(full_carry)
     );
+
+    mbt_prefix_add #(
+        .WIDTH(CHUNK_W)
+    ) u_hold (
+        .a_i    (chunk_q[i]),
+        .b_i    ('0),
+        .carry_i(carry_into[i]),
+        .sum_o  (hold_sum),
+        .carry_o(hold_carry)
+    );
+
+    always_comb begin
+      unique case ({
+        clear_i, add_i
+      })
+        2'b11: begin
+          chunk_sum[i]   = addend;
+          chunk_carry[i] = 1'b0;
+        end
+        2'b10: begin
+          chunk_sum[i]   = '0;
+          chunk_carry[i] = 1'b0;
+        end
+        2'b01: begin
+          chunk_sum[i]   = full_sum;
+          chunk_carry[i] = full_carry;
+        end
+        default: begin
+          chunk_sum[i]   = hold_sum;
+          chunk_carry[i] = hold_carry;
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
