@@ -534,8 +534,32 @@ module mbt_cn0_est
     end
   end
 
-  assign log_valid = step_q[5] || step_q[6];
-  assign log_value = step_q[5] ? LOG_IN_W'(power_diff) : LOG_IN_W'(d_hold_q);
+  // Each quarter of the log input has its own copy of the pick, so that the
+  // select does not reach all 64 bits from one flop ahead of the leading-one
+  // search
+  localparam int unsigned PICKS = 4;
+  localparam int unsigned PICK_W = LOG_IN_W / PICKS;
+
+  (* keep *) logic [PICKS-1:0] pick_diff_q;
+  logic [LOG_IN_W-1:0] diff_value;
+  logic [LOG_IN_W-1:0] hold_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_diff_q <= '0;
+    end else begin
+      pick_diff_q <= {PICKS{step_q[4]}};
+    end
+  end
+
+  assign log_valid  = step_q[5] || step_q[6];
+  assign diff_value = LOG_IN_W'(power_diff);
+  assign hold_value = LOG_IN_W'(d_hold_q);
+
+  for (genvar i = 0; i < PICKS; i++) begin : g_log_pick
+    assign log_value[i*PICK_W+:PICK_W] = pick_diff_q[i] ? diff_value[i*PICK_W+:PICK_W]
+                                                        : hold_value[i*PICK_W+:PICK_W];
+  end
 
   mbt_log2 #(
       .IN_W(LOG_IN_W)
@@ -690,6 +714,7 @@ module mbt_cn0_est
   `MBT_ASSERT(pair_settled_a, end_pair_q[1] |-> block_re_settled && block_im_settled, clk_i, rst_ni)
   `MBT_ASSERT(power_settled_a, settle_q[2] |-> power_s_settled && power_d_settled, clk_i, rst_ni)
   `MBT_ASSERT(diff_settled_a, step_q[5] |-> diff_settled, clk_i, rst_ni)
+  `MBT_ASSERT(log_pick_a, pick_diff_q == {PICKS{step_q[5]}}, clk_i, rst_ni)
   `MBT_ASSERT(one_result_a, settle_q[2] |-> step_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(log_in_order_a, log_done |-> step_q[11] || step_q[12], clk_i, rst_ni)
   `MBT_ASSERT(feed_idle_a, stage_q[2] |-> !feeding_q, clk_i, rst_ni)
