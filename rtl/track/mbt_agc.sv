@@ -218,25 +218,26 @@ module mbt_agc
   // ---------------------------------------------------------------------------
   // Gain loop
   // ---------------------------------------------------------------------------
-  // The limit tests take the sign of gain + step - GAIN_MIN and of
-  // gain_max - gain - step. Each of the three terms is reduced to two words
-  // by one carry-save row and ends in one prefix add, so that the tests run
-  // beside the add of the step instead of after it. Neither sum overflows
-  // LOOP_W bits, so the tests match those on the new gain.
+  // The limit tests compare the step with the room left below each limit, so
+  // that they run beside the add of the step instead of after it. Neither
+  // side overflows LOOP_W bits, so the tests match those on the new gain.
+  // The room is registered from the gain of the clock before, and from the
+  // initial gain in a reset clock. It is one clock late only after a loop
+  // update, and the next update is a sum later.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
   logic        [LOOP_W-1:0] gain_error;
   logic signed [LOOP_W-1:0] gain_step;
   logic        [LOOP_W-1:0] gain_next;
-  logic        [LOOP_W-1:0] gain_wide;
-  logic        [LOOP_W-1:0] low_sum;
-  logic        [LOOP_W-1:0] low_carry;
-  logic        [LOOP_W-1:0] high_sum;
-  logic        [LOOP_W-1:0] high_carry;
+  logic        [LOOP_W-1:0] room_low;
+  logic        [LOOP_W-1:0] room_high;
+  logic        [LOOP_W-1:0] room_low_q;
+  logic        [LOOP_W-1:0] room_high_q;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
-  logic        [       3:0] unused_loop_carry;
+  logic signed [      15:0] room_base;
+  logic        [       5:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
 
@@ -262,51 +263,58 @@ module mbt_agc
       .carry_o(unused_loop_carry[1])
   );
 
-  // Carry-save rows, the two +1 of the negations in the free carry bit and
-  // in the carry in
-  logic [LOOP_W-1:0] low_limit;
-  logic [LOOP_W-1:0] high_limit;
-  logic [LOOP_W-1:0] step_bits;
+  // Room to each limit
+  assign room_base = reset_gain_i ? cfg_i.gain_init : gain_q;
 
-  assign gain_wide = LOOP_W'(gain_q);
-  assign step_bits = gain_step;
-  assign low_limit = ~LOOP_W'(GAIN_MIN) + LOOP_W'(1);
-  assign high_limit = LOOP_W'(cfg_i.gain_max);
-
-  assign low_sum = gain_wide ^ step_bits ^ low_limit;
-  assign low_carry = {
-    (gain_wide[LOOP_W-2:0] & step_bits[LOOP_W-2:0])
-        | (gain_wide[LOOP_W-2:0] & low_limit[LOOP_W-2:0])
-        | (step_bits[LOOP_W-2:0] & low_limit[LOOP_W-2:0]),
-    1'b0
-  };
-  assign high_sum = high_limit ^ ~gain_wide ^ ~step_bits;
-  assign high_carry = {
-    (high_limit[LOOP_W-2:0] & ~gain_wide[LOOP_W-2:0])
-        | (high_limit[LOOP_W-2:0] & ~step_bits[LOOP_W-2:0])
-        | (~gain_wide[LOOP_W-2:0] & ~step_bits[LOOP_W-2:0]),
-    1'b1
-  };
-
-  // Limit tests, by the sign of each sum
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
-  ) u_low_test (
-      .a_i    (low_sum),
-      .b_i    (low_carry),
-      .carry_i(1'b0),
-      .sum_o  (below_low),
+  ) u_room_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(room_base)),
+      .carry_i(1'b1),
+      .sum_o  (room_low),
       .carry_o(unused_loop_carry[2])
   );
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
+  ) u_room_high_add (
+      .a_i    (LOOP_W'(cfg_i.gain_max)),
+      .b_i    (~LOOP_W'(room_base)),
+      .carry_i(1'b1),
+      .sum_o  (room_high),
+      .carry_o(unused_loop_carry[3])
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_low_q  <= '0;
+      room_high_q <= '0;
+    end else begin
+      room_low_q  <= room_low;
+      room_high_q <= room_high;
+    end
+  end
+
+  // Limit tests, by the sign of a difference
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_low_test (
+      .a_i    (gain_step),
+      .b_i    (~room_low_q),
+      .carry_i(1'b1),
+      .sum_o  (below_low),
+      .carry_o(unused_loop_carry[4])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
   ) u_high_test (
-      .a_i    (high_sum),
-      .b_i    (high_carry),
+      .a_i    (room_high_q),
+      .b_i    (~gain_step),
       .carry_i(1'b1),
       .sum_o  (above_high),
-      .carry_o(unused_loop_carry[3])
+      .carry_o(unused_loop_carry[5])
   );
 
   assign limit_low  = below_low[LOOP_W-1];
@@ -530,5 +538,9 @@ module mbt_agc
       (power_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
       clk_i, rst_ni)
   `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
+  `MBT_ASSERT(
+      room_current_a,
+      power_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
+      clk_i, rst_ni)
 
 endmodule
