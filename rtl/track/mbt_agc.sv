@@ -129,6 +129,23 @@ module mbt_agc
       .carry_o(unused_cross_carry)
   );
 
+  // The cross product joins above bit HALF_W, so the low bits pass and the
+  // rest is one prefix add, because the plain 32-bit add missed the clock.
+  localparam int unsigned UPPER_W = 2 * SQUARE_W - HALF_W - 1;
+
+  logic [UPPER_W-1:0] square_upper;
+  logic               unused_square_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(UPPER_W)
+  ) u_square_add (
+      .a_i    ({square_high_q, square_low_q[SQUARE_W-1:HALF_W+1]}),
+      .b_i    (UPPER_W'(square_cross_q)),
+      .carry_i(1'b0),
+      .sum_o  (square_upper),
+      .carry_o(unused_square_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     mul_in_q <= mul_next;
     cross_sum_q <= cross_sum;
@@ -136,9 +153,7 @@ module mbt_agc
     square_low_q <= mul_in_q[HALF_W-1:0] * mul_in_q[HALF_W-1:0];
     square_high_q <= $signed(mul_in_q[SQUARE_W-1:HALF_W]) * $signed(mul_in_q[SQUARE_W-1:HALF_W]);
     square_cross_q <= $signed(cross_total);
-    square_qq <= $signed(
-        {square_high_q, square_low_q}
-    ) + ((2 * SQUARE_W)'(square_cross_q) <<< (HALF_W + 1));
+    square_qq <= {square_upper, square_low_q[HALF_W:0]};
     if (detect_q[4]) begin
       square_re_q <= square_qq;
     end
@@ -206,6 +221,9 @@ module mbt_agc
   // The limit tests compare the step with the room left below each limit, so
   // that they run beside the add of the step instead of after it. Neither
   // side overflows LOOP_W bits, so the tests match those on the new gain.
+  // The room is registered from the gain of the clock before, and from the
+  // initial gain in a reset clock. It is one clock late only after a loop
+  // update, and the next update is a sum later.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
@@ -214,8 +232,11 @@ module mbt_agc
   logic        [LOOP_W-1:0] gain_next;
   logic        [LOOP_W-1:0] room_low;
   logic        [LOOP_W-1:0] room_high;
+  logic        [LOOP_W-1:0] room_low_q;
+  logic        [LOOP_W-1:0] room_high_q;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
+  logic signed [      15:0] room_base;
   logic        [       5:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
@@ -243,11 +264,13 @@ module mbt_agc
   );
 
   // Room to each limit
+  assign room_base = reset_gain_i ? cfg_i.gain_init : gain_q;
+
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_room_low_add (
       .a_i    (LOOP_W'(GAIN_MIN)),
-      .b_i    (~LOOP_W'(gain_q)),
+      .b_i    (~LOOP_W'(room_base)),
       .carry_i(1'b1),
       .sum_o  (room_low),
       .carry_o(unused_loop_carry[2])
@@ -257,18 +280,28 @@ module mbt_agc
       .WIDTH(LOOP_W)
   ) u_room_high_add (
       .a_i    (LOOP_W'(cfg_i.gain_max)),
-      .b_i    (~LOOP_W'(gain_q)),
+      .b_i    (~LOOP_W'(room_base)),
       .carry_i(1'b1),
       .sum_o  (room_high),
       .carry_o(unused_loop_carry[3])
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_low_q  <= '0;
+      room_high_q <= '0;
+    end else begin
+      room_low_q  <= room_low;
+      room_high_q <= room_high;
+    end
+  end
 
   // Limit tests, by the sign of a difference
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_low_test (
       .a_i    (gain_step),
-      .b_i    (~room_low),
+      .b_i    (~room_low_q),
       .carry_i(1'b1),
       .sum_o  (below_low),
       .carry_o(unused_loop_carry[4])
@@ -277,7 +310,7 @@ module mbt_agc
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_high_test (
-      .a_i    (room_high),
+      .a_i    (room_high_q),
       .b_i    (~gain_step),
       .carry_i(1'b1),
       .sum_o  (above_high),
@@ -505,5 +538,9 @@ module mbt_agc
       (power_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
       clk_i, rst_ni)
   `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
+  `MBT_ASSERT(
+      room_current_a,
+      power_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
+      clk_i, rst_ni)
 
 endmodule
