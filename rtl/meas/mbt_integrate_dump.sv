@@ -252,23 +252,40 @@ module mbt_integrate_dump
   logic        gain_carry0_q;
   logic        gain_carry1_q;
   logic        gain_carry2_q;
+  logic [21:0] gain_base0_q;
+  logic [20:0] gain_base1_q;
+  logic [20:0] gain_base2_q;
 
   logic [21:0] gain_sum3_next;
 
   assign gain_sum3_next = (gain_first_q[6] ? 22'd0 : {1'b0, gain_sum3_q}) + 22'(term_q[64])
       + 22'(gain_carry2_q);
 
+  // The start of an interval clears each chunk's addend a clock ahead, so the
+  // adds start at a register and not at the wide select. A chunk holds still
+  // between its own adds, which are a set apart.
   always_ff @(posedge clk_i) begin
+    if (gain_stage_q[2]) begin
+      gain_base0_q <= gain_first_q[2] ? '0 : gain_sum0_q;
+    end
     if (gain_stage_q[3]) begin
-      {gain_carry0_q, gain_sum0_q} <= (gain_first_q[3] ? 23'd0 : {1'b0, gain_sum0_q})
-          + {1'b0, term_q[21:0]};
+      gain_base1_q <= gain_first_q[3] ? '0 : gain_sum1_q;
     end
     if (gain_stage_q[4]) begin
-      {gain_carry1_q, gain_sum1_q} <= (gain_first_q[4] ? 22'd0 : {1'b0, gain_sum1_q})
+      gain_base2_q <= gain_first_q[4] ? '0 : gain_sum2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gain_stage_q[3]) begin
+      {gain_carry0_q, gain_sum0_q} <= {1'b0, gain_base0_q} + {1'b0, term_q[21:0]};
+    end
+    if (gain_stage_q[4]) begin
+      {gain_carry1_q, gain_sum1_q} <= {1'b0, gain_base1_q}
           + {1'b0, term_q[42:22]} + 22'(gain_carry0_q);
     end
     if (gain_stage_q[5]) begin
-      {gain_carry2_q, gain_sum2_q} <= (gain_first_q[5] ? 22'd0 : {1'b0, gain_sum2_q})
+      {gain_carry2_q, gain_sum2_q} <= {1'b0, gain_base2_q}
           + {1'b0, term_q[63:43]} + 22'(gain_carry1_q);
     end
     if (gain_stage_q[6]) begin
