@@ -420,13 +420,28 @@ module mbt_meas
   logic                              db_limited;
   logic        [CHANNEL_W-1:0]       db_tag;
 
-  // Ratios to channel 0, formed at DB_STEP when every power log is in
-  logic signed [ CHANNELS-1:1][23:0] ratio_q;
+  // Ratios to channel 0, low half at DB_STEP when every power log is in and
+  // high half on the next clock. The logs hold still until the next dump.
+  localparam int unsigned RATIO_LOW_W = 12;
+
+  logic        [ CHANNELS-1:1][RATIO_LOW_W:0] ratio_low_q;
+  logic signed [ CHANNELS-1:1][         23:0] ratio_q;
 
   always_ff @(posedge clk_i) begin
     if (at[DB_STEP]) begin
       for (int k = 1; k < CHANNELS; k++) begin
-        ratio_q[k] <= $signed({1'b0, power_log_q[k]}) - $signed({1'b0, power_log_q[0]});
+        ratio_low_q[k] <= {1'b0, power_log_q[k][RATIO_LOW_W-1:0]}
+            - {1'b0, power_log_q[0][RATIO_LOW_W-1:0]};
+      end
+    end
+    if (at[DB_STEP+1]) begin
+      for (int k = 1; k < CHANNELS; k++) begin
+        ratio_q[k] <= {
+          (24 - RATIO_LOW_W)'({1'b0, power_log_q[k][LOG_FIX_W-1:RATIO_LOW_W]})
+              - (24 - RATIO_LOW_W)'({1'b0, power_log_q[0][LOG_FIX_W-1:RATIO_LOW_W]})
+              - (24 - RATIO_LOW_W)'(ratio_low_q[k][RATIO_LOW_W]),
+          ratio_low_q[k][RATIO_LOW_W-1:0]
+        };
       end
     end
   end
@@ -439,7 +454,7 @@ module mbt_meas
       db_valid_in = 1'b1;
     end
     for (int k = 1; k < CHANNELS; k++) begin
-      if (at[DB_STEP+k] && rec_active_q[k]) begin
+      if (at[DB_STEP+1+k] && rec_active_q[k]) begin
         db_valid_in = 1'b1;
         db_in       = ratio_q[k];
         db_tag_in   = CHANNEL_W'(k);
