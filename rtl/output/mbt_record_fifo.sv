@@ -49,6 +49,18 @@ module mbt_record_fifo #(
   assign fits = (LEVEL_W + 4)'(admit_beats_i) <= (LEVEL_W + 4)'(free_q);
   assign admit_ok_o = admit_req_i && !open_q && fits;
 
+  // Both outcomes of the admission are counted ahead, and the admission only
+  // picks one, to keep the room check off the count adders
+  logic [LEVEL_W-1:0] reserved_admit;
+  logic [LEVEL_W-1:0] reserved_keep;
+  logic [LEVEL_W-1:0] free_admit;
+  logic [LEVEL_W-1:0] free_keep;
+
+  assign reserved_admit = LEVEL_W'(reserved_after) - LEVEL_W'(grant_read);
+  assign reserved_keep  = reserved_q - LEVEL_W'(grant_read);
+  assign free_admit     = free_q - LEVEL_W'(admit_beats_i) + LEVEL_W'(grant_read);
+  assign free_keep      = free_q + LEVEL_W'(grant_read);
+
   // Port arbitration
   assign want_write = wr_valid_i && open_q;
   assign want_read = rd_req_i && (committed_q != '0);
@@ -88,8 +100,8 @@ module mbt_record_fifo #(
         rd_addr_q <= rd_addr_q + 1'b1;
       end
 
-      reserved_q  <= (admit_ok_o ? LEVEL_W'(reserved_after) : reserved_q) - LEVEL_W'(grant_read);
-      free_q      <= free_q - (admit_ok_o ? LEVEL_W'(admit_beats_i) : '0) + LEVEL_W'(grant_read);
+      reserved_q  <= admit_ok_o ? reserved_admit : reserved_keep;
+      free_q      <= admit_ok_o ? free_admit : free_keep;
       committed_q <= committed_q + (commit ? LEVEL_W'(record_beats_q) : '0) - LEVEL_W'(grant_read);
 
       if (want_write && want_read) begin
