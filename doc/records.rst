@@ -333,9 +333,12 @@ Latency
 ~~~~~~~
 
 With an empty FIFO, an idle builder and ``m_axis_tready_i`` high, the header
-of a record is on the stream n + 4 clocks after its trigger clock, where n is
-the number of beats: one clock into the queue, one for admission, n writes,
-and two for the read. It is later when the RAM is shared or the queue holds
+of a record is on the stream n + 5 clocks after its trigger clock, where n is
+the number of beats: one clock in the builder's input register, one into the
+queue, one for admission, n writes, and two for the read. The input register
+delays every input of the builder alike (the PPS reject flag and the record
+enables included), so it changes when a record leaves but not what it
+contains or where it stands in the stream. It is later when the RAM is shared or the queue holds
 older records. A model need not match this timing. The contents and the order
 of the records are exact.
 

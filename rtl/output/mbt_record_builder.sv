@@ -1,6 +1,7 @@
-// Record assembly. Each trigger (sequencer transition, acquisition event,
-// measurement result, status request) is caught in its own clock together with
-// its time and its body beats, and goes into a four-entry queue that takes up
+// Record assembly. The inputs are registered once, then each trigger
+// (sequencer transition, acquisition event, measurement result, status
+// request) is caught together with its time and its body beats, and goes into
+// a four-entry queue that takes up
 // to four triggers per clock. The record at the head asks the FIFO for room,
 // is written beat by beat if admitted and dropped whole otherwise, and the drop
 // count rides in the header of the next admitted record.
@@ -69,6 +70,20 @@ module mbt_record_builder
     timestamp_t      stamp;
   } set_time_t;
 
+  // Input register
+  timestamp_t                      time_q;
+  logic                            pps_reject_q;
+  logic                            set_valid_q;
+  logic          [SET_INDEX_W-1:0] set_index_q;
+  meas_result_t                    meas_q;
+  seq_state_e                      seq_state_q;
+  acq_status_t                     acq_status_q;
+  logic          [    Sources-1:0] trigger_q;
+  nco_status_t                     nco_status_q;
+  agc_status_t                     agc_status_q;
+  track_status_t                   track_status_q;
+  cn0_db_t                         cn0_q;
+
   // Set times
   logic       [SetSlots-1:0] set_slot_valid_q;
   set_time_t                 set_slot_q        [   SetSlots];
@@ -93,6 +108,9 @@ module mbt_record_builder
   logic       [    QueueW:0] queued_count;
   logic                      pop;
   entry_t                    head;
+  logic       [         3:0] head_beats_q;
+  logic       [         3:0] head_beats_d;
+  logic       [         3:0] first_beats;
 
   // Writer
   logic                      writing_q;
@@ -112,92 +130,122 @@ module mbt_record_builder
   logic       [        63:0] header_beat;
   logic       [        63:0] time_beat;
 
-  // Time of each loop set
+  // Every input goes through one register, so that no trigger reaches the
+  // queue in the clock it leaves another unit. The whole view moves by the
+  // same clock, so record contents and order do not change.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_slot_valid_q <= '0;
-    end else if (set_valid_i) begin
-      set_slot_valid_q[set_index_i[SlotW-1:0]] <= 1'b1;
+      pps_reject_q <= 1'b0;
+      set_valid_q  <= 1'b0;
+      meas_q       <= '0;
+      seq_state_q  <= SEQ_IDLE;
+      acq_status_q <= '0;
+      trigger_q    <= '0;
+    end else begin
+      pps_reject_q <= pps_reject_i;
+      set_valid_q  <= set_valid_i;
+      meas_q       <= meas_i;
+      seq_state_q  <= seq_state_i;
+      acq_status_q <= acq_status_i;
+      trigger_q[SrcTransition] <= enable_i[1] && (seq_state_i != seq_state_q);
+      trigger_q[SrcAcq]        <= enable_i[1] && (acq_status_i.event_kind != ACQ_EV_NONE);
+      trigger_q[SrcMeas]       <= enable_i[0] && meas_i.valid;
+      trigger_q[SrcStatus]     <= enable_i[2] && status_req_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (set_valid_i) begin
-      set_slot_q[set_index_i[SlotW-1:0]] <= '{
-          tag: set_index_i[SET_INDEX_W-1:SlotW],
-          stamp: time_i
+    time_q         <= time_i;
+    set_index_q    <= set_index_i;
+    nco_status_q   <= nco_status_i;
+    agc_status_q   <= agc_status_i;
+    track_status_q <= track_status_i;
+    cn0_q          <= cn0_i;
+  end
+
+  // Time of each loop set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_slot_valid_q <= '0;
+    end else if (set_valid_q) begin
+      set_slot_valid_q[set_index_q[SlotW-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_valid_q) begin
+      set_slot_q[set_index_q[SlotW-1:0]] <= '{
+          tag: set_index_q[SET_INDEX_W-1:SlotW],
+          stamp: time_q
       };
     end
   end
 
-  assign meas_slot = set_slot_q[meas_i.last_index[SlotW-1:0]];
-  assign meas_time_hit = set_slot_valid_q[meas_i.last_index[SlotW-1:0]]
-      && meas_slot.tag == meas_i.last_index[SET_INDEX_W-1:SlotW];
+  assign meas_slot = set_slot_q[meas_q.last_index[SlotW-1:0]];
+  assign meas_time_hit = set_slot_valid_q[meas_q.last_index[SlotW-1:0]]
+      && meas_slot.tag == meas_q.last_index[SET_INDEX_W-1:SlotW];
 
-  // Triggers of this clock
+  // Triggers of this clock, decoded in the input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_state_q <= SEQ_IDLE;
     end else begin
-      prev_state_q <= seq_state_i;
+      prev_state_q <= seq_state_q;
     end
   end
 
-  assign trigger[SrcTransition] = enable_i[1] && (seq_state_i != prev_state_q);
-  assign trigger[SrcAcq] = enable_i[1] && (acq_status_i.event_kind != ACQ_EV_NONE);
-  assign trigger[SrcMeas] = enable_i[0] && meas_i.valid;
-  assign trigger[SrcStatus] = enable_i[2] && status_req_i;
+  assign trigger = trigger_q;
 
   // Channel beats of a measurement, packed to the front
   always_comb begin
     meas_channel[0] = '0;
     for (int k = 1; k < CHANNELS; k++) begin
-      meas_channel[k] = {2'(k), 30'd0, meas_i.rel_phase[k], meas_i.rel_db[k]};
+      meas_channel[k] = {2'(k), 30'd0, meas_q.rel_phase[k], meas_q.rel_db[k]};
     end
   end
 
-  assign active_count = 3'(meas_i.active[1]) + 3'(meas_i.active[2]) + 3'(meas_i.active[3]);
+  assign active_count = 3'(meas_q.active[1]) + 3'(meas_q.active[2]) + 3'(meas_q.active[3]);
 
   always_comb begin
     entry_t common;
     common = '0;
-    common.state = seq_state_i;
-    common.stamp = time_i;
+    common.state = seq_state_q;
+    common.stamp = time_q;
 
     source_entry[SrcTransition] = common;
     source_entry[SrcTransition].record_type = 2'(REC_EVENT);
     source_entry[SrcTransition].beats = 4'd3;
-    source_entry[SrcTransition].body2 = {2'd1, 56'd0, prev_state_q, seq_state_i};
+    source_entry[SrcTransition].body2 = {2'd1, 56'd0, prev_state_q, seq_state_q};
 
     source_entry[SrcAcq] = common;
     source_entry[SrcAcq].record_type = 2'(REC_EVENT);
     source_entry[SrcAcq].beats = 4'd4;
     source_entry[SrcAcq].body2 = {
       2'd2,
-      acq_status_i.event_kind,
-      acq_status_i.sweep_count,
-      acq_status_i.peak_bin,
+      acq_status_q.event_kind,
+      acq_status_q.sweep_count,
+      acq_status_q.peak_bin,
       1'b0,
-      acq_status_i.frac_bin,
-      acq_status_i.peak_log2
+      acq_status_q.frac_bin,
+      acq_status_q.peak_log2
     };
-    source_entry[SrcAcq].body3 = acq_status_i.freq;
+    source_entry[SrcAcq].body3 = acq_status_q.freq;
 
     source_entry[SrcMeas] = common;
     source_entry[SrcMeas].record_type = 2'(REC_MEASUREMENT);
     source_entry[SrcMeas].beats = 4'd3 + 4'(active_count);
     source_entry[SrcMeas].time_late = !meas_time_hit;
-    source_entry[SrcMeas].meas_sat = meas_i.sat;
-    source_entry[SrcMeas].sat = meas_i.flags;
+    source_entry[SrcMeas].meas_sat = meas_q.sat;
+    source_entry[SrcMeas].sat = meas_q.flags;
     if (meas_time_hit) begin
       source_entry[SrcMeas].stamp = meas_slot.stamp;
     end
-    source_entry[SrcMeas].body2 = {meas_i.active, meas_i.last_index, 28'd0, meas_i.power_db};
-    if (meas_i.active[1]) begin
+    source_entry[SrcMeas].body2 = {meas_q.active, meas_q.last_index, 28'd0, meas_q.power_db};
+    if (meas_q.active[1]) begin
       source_entry[SrcMeas].body3 = meas_channel[1];
-      source_entry[SrcMeas].body4 = meas_i.active[2] ? meas_channel[2] : meas_channel[3];
+      source_entry[SrcMeas].body4 = meas_q.active[2] ? meas_channel[2] : meas_channel[3];
     end else begin
-      source_entry[SrcMeas].body3 = meas_i.active[2] ? meas_channel[2] : meas_channel[3];
+      source_entry[SrcMeas].body3 = meas_q.active[2] ? meas_channel[2] : meas_channel[3];
       source_entry[SrcMeas].body4 = meas_channel[3];
     end
     source_entry[SrcMeas].body5 = meas_channel[3][31:0];
@@ -205,16 +253,16 @@ module mbt_record_builder
     source_entry[SrcStatus] = common;
     source_entry[SrcStatus].record_type = 2'(REC_STATUS);
     source_entry[SrcStatus].beats = 4'd5;
-    source_entry[SrcStatus].body2 = nco_status_i.freq;
-    source_entry[SrcStatus].body3 = {nco_status_i.rate, agc_status_i.gain_log2, cn0_i};
+    source_entry[SrcStatus].body2 = nco_status_q.freq;
+    source_entry[SrcStatus].body3 = {nco_status_q.rate, agc_status_q.gain_log2, cn0_q};
     source_entry[SrcStatus].body4 = {
-      track_status_i.lock_metric,
-      track_status_i.phase_error,
+      track_status_q.lock_metric,
+      track_status_q.phase_error,
       28'd0,
-      agc_status_i.frozen,
-      track_status_i.pll_locked,
-      track_status_i.handover_done,
-      track_status_i.fll_converged
+      agc_status_q.frozen,
+      track_status_q.pll_locked,
+      track_status_q.handover_done,
+      track_status_q.fll_converged
     };
   end
 
@@ -245,13 +293,42 @@ module mbt_record_builder
 
   assign head = queue_q[head_q];
 
+  // Beats of the head record, kept in a register so that the FIFO's room
+  // check starts at a flop and not at the queue read. The next head is an
+  // entry already queued, or else the first trigger queued in this clock.
+  always_comb begin
+    if (trigger[SrcTransition]) begin
+      first_beats = source_entry[SrcTransition].beats;
+    end else if (trigger[SrcAcq]) begin
+      first_beats = source_entry[SrcAcq].beats;
+    end else if (trigger[SrcMeas]) begin
+      first_beats = source_entry[SrcMeas].beats;
+    end else begin
+      first_beats = source_entry[SrcStatus].beats;
+    end
+
+    if (count_q > (QueueW + 1)'(pop)) begin
+      head_beats_d = pop ? queue_q[QueueW'(head_q+QueueW'(1))].beats : head_beats_q;
+    end else begin
+      head_beats_d = first_beats;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_beats_q <= '0;
+    end else begin
+      head_beats_q <= head_beats_d;
+    end
+  end
+
   // Admission and writing
   assign admit_req_o = !writing_q && (count_q != '0);
-  assign admit_beats_o = head.beats;
+  assign admit_beats_o = head_beats_q;
   assign admitted = admit_req_o && admit_ok_i;
   assign refused_admit = admit_req_o && !admit_ok_i;
   assign wr_valid_o = writing_q;
-  assign wr_last_o = writing_q && (4'(beat_q) == head.beats - 4'd1);
+  assign wr_last_o = writing_q && (4'(beat_q) == head_beats_q - 4'd1);
   assign pop = refused_admit || (wr_valid_o && wr_ready_i && wr_last_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,7 +391,7 @@ module mbt_record_builder
       record_drop_o     <= 1'b0;
     end else begin
       drop_count_q  <= drop_count_d;
-      reject_seen_q <= pps_reject_i || (reject_seen_q && !admitted);
+      reject_seen_q <= pps_reject_q || (reject_seen_q && !admitted);
       record_drop_o <= (drops_now != '0);
       if (admitted) begin
         sequence_q        <= sequence_q + 1'b1;
@@ -356,20 +433,24 @@ module mbt_record_builder
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{
-    nco_status_i.clamp_hit,
-    nco_status_i.valid_gap,
-    agc_status_i.gain_limit,
-    track_status_i.integrator_sat,
-    acq_status_i.verifying,
-    acq_status_i.busy,
-    acq_status_i.line_offset,
-    meas_i.active[0]
+    nco_status_q.clamp_hit,
+    nco_status_q.valid_gap,
+    agc_status_q.gain_limit,
+    track_status_q.integrator_sat,
+    track_status_q.loop_rate_valid,
+    track_status_q.loop_rate,
+    acq_status_q.verifying,
+    acq_status_q.busy,
+    acq_status_q.line_offset,
+    meas_q.active[0],
+    meas_q.valid
   };
 
   // Checks
   `MBT_ASSERT(queue_bound_a, count_q <= (QueueW + 1)'(QueueDepth), clk_i, rst_ni)
   `MBT_ASSERT(no_admit_while_writing_a, writing_q |-> !admit_req_o, clk_i, rst_ni)
   `MBT_ASSERT(writing_has_head_a, writing_q |-> count_q != '0, clk_i, rst_ni)
+  `MBT_ASSERT(head_beats_a, count_q != '0 |-> head_beats_q == head.beats, clk_i, rst_ni)
   `MBT_ASSERT(beats_range_a, admit_req_o |-> head.beats >= 4'd3 && head.beats <= 4'd6, clk_i,
               rst_ni)
   `MBT_ASSERT(beat_in_record_a, writing_q |-> 4'(beat_q) < head.beats, clk_i, rst_ni)
