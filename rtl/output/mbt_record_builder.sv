@@ -100,6 +100,8 @@ module mbt_record_builder
   // Queue
   entry_t                    queue_q           [ QueueDepth];
   logic       [  QueueW-1:0] head_q;
+  logic       [  QueueW-1:0] tail_q;
+  logic       [         3:0] queue_beats_q     [ QueueDepth];
   logic       [    QueueW:0] count_q;
   logic       [    QueueW:0] free_slots;
   logic       [    QueueW:0] rank              [    Sources];
@@ -283,10 +285,12 @@ module mbt_record_builder
   assign queued_count = (QueueW + 1)'(queued[0]) + (QueueW + 1)'(queued[1])
       + (QueueW + 1)'(queued[2]) + (QueueW + 1)'(queued[3]);
 
+  // The beat counts are kept apart as well, for the head register below
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Sources; s++) begin
       if (queued[s]) begin
-        queue_q[QueueW'(head_q+QueueW'(count_q)+QueueW'(rank[s]))] <= source_entry[s];
+        queue_q[QueueW'(tail_q+QueueW'(rank[s]))]       <= source_entry[s];
+        queue_beats_q[QueueW'(tail_q+QueueW'(rank[s]))] <= source_entry[s].beats;
       end
     end
   end
@@ -308,7 +312,7 @@ module mbt_record_builder
     end
 
     if (count_q > (QueueW + 1)'(pop)) begin
-      head_beats_d = pop ? queue_q[QueueW'(head_q+QueueW'(1))].beats : head_beats_q;
+      head_beats_d = pop ? queue_beats_q[QueueW'(head_q+QueueW'(1))] : head_beats_q;
     end else begin
       head_beats_d = first_beats;
     end
@@ -334,9 +338,11 @@ module mbt_record_builder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
+      tail_q  <= '0;
       count_q <= '0;
     end else begin
       head_q  <= head_q + QueueW'(pop);
+      tail_q  <= tail_q + QueueW'(queued_count);
       count_q <= count_q + queued_count - (QueueW + 1)'(pop);
     end
   end
@@ -450,6 +456,7 @@ module mbt_record_builder
   `MBT_ASSERT(queue_bound_a, count_q <= (QueueW + 1)'(QueueDepth), clk_i, rst_ni)
   `MBT_ASSERT(no_admit_while_writing_a, writing_q |-> !admit_req_o, clk_i, rst_ni)
   `MBT_ASSERT(writing_has_head_a, writing_q |-> count_q != '0, clk_i, rst_ni)
+  `MBT_ASSERT(tail_a, tail_q == QueueW'(head_q + QueueW'(count_q)), clk_i, rst_ni)
   `MBT_ASSERT(head_beats_a, count_q != '0 |-> head_beats_q == head.beats, clk_i, rst_ni)
   `MBT_ASSERT(beats_range_a, admit_req_o |-> head.beats >= 4'd3 && head.beats <= 4'd6, clk_i,
               rst_ni)
