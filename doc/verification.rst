@@ -116,13 +116,29 @@ Top-level tests
 
 Every top-level test runs the chain at its fastest loop rate (1 MSPS, R = 75,
 H = 2, D = 1) and plays its carrier through the ADC model
-(``dv/tb/mbt_adc_player.sv``), either from a file that the model writes or as
-a tone that the ADC model adds to a noise file, so that it can fade, drift and
-ramp for as long as the test runs. ``check.py`` compares the transition
-records with the model's list, checks every verified line within half a bin,
-and compares the NCO, the held frequency and rate and the measurement records
-with the model's tolerances. A monitor on the output unit's ``seq_state_i``
-counts the clocks, loop samples and tracking updates of every visit.
+(``dv/tb/mbt_adc_player.sv``) as a tone that the ADC model adds to a noise
+file, so that it can fade, drift and ramp for as long as the test runs.
+``check.py`` compares the transition records with the model's list, checks
+every verified line within half a bin, and compares the NCO, the held
+frequency and rate and the measurement records with the model's tolerances.
+A monitor on the output unit's ``seq_state_i`` counts the clocks, loop
+samples and tracking updates of every visit.
+
+The noise file holds 2^20 sample sets (1.75 ms). Played in a plain loop, its
+spectrum would be a set of lines 572 Hz apart, and the loops and the records
+would see the same few lines near the carrier for the whole test. The ADC
+model therefore starts every pass through the file at a new offset and with
+a new sign. At the first sample of a pass it draws one word from a splitmix64
+generator seeded with the test seed: the word modulo the file length is the
+offset, and bit 63 negates every code of the pass (a negated -8192 plays as
+8191). All four channels share the draw, so that a channel written as a copy
+of channel 0 stays a sample-exact copy. The carrier is added after the
+scrambling, in double precision, and rounded to the 14-bit code. The ADC
+model logs the start sample, offset and sign of every pass, and ``check.py``
+compares each with the draw of the model's own generator
+(``signals.NoisePasses``), so the model knows every sample that was played.
+Only ``flags_chain``, whose file is a DC step rather than noise, plays its
+file as written.
 
 .. list-table::
    :header-rows: 1

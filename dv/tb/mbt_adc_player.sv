@@ -28,6 +28,17 @@ module mbt_adc_player #(
 
   int unsigned gap_left = 0;
 
+  // Pass scrambling. Every pass through the file starts at an offset and
+  // with a sign drawn from a splitmix64 sequence, the same for all channels
+  // so that a copied channel stays a copy. The model runs the same sequence.
+  bit scrambled = 1'b0;
+  longint unsigned mix_state = 0;
+  bit pass_open = 1'b0;
+  int unsigned pass_offset = 0;
+  bit pass_negate = 1'b0;
+  longint unsigned passes = 0;
+  int pass_fd = 0;
+
   // Added carrier, generated sample by sample on top of the file
   localparam real SAMPLE_RATE = 600.0e6;
   localparam real FULL_SCALE = 8192.0;
@@ -75,6 +86,7 @@ module mbt_adc_player #(
     end
     $fclose(fd);
     position = 0;
+    pass_open = 1'b0;
     finished = 1'b0;
     if (samples.size() == 0) begin
       errors++;
@@ -127,8 +139,74 @@ module mbt_adc_player #(
 
   task automatic rewind();
     position = 0;
+    pass_open = 1'b0;
     finished = 1'b0;
   endtask
+
+  task automatic scramble(input longint unsigned seed);
+    scrambled = 1'b1;
+    mix_state = seed;
+    if (pass_fd != 0) $fdisplay(pass_fd, "seed %0d", seed);
+  endtask
+
+  // Files that are not noise (a DC step) play as written
+  task automatic plain();
+    scrambled = 1'b0;
+    if (pass_fd != 0) $fdisplay(pass_fd, "plain");
+  endtask
+
+  task automatic open_log(input string path);
+    pass_fd = $fopen(path, "w");
+    if (pass_fd == 0) begin
+      errors++;
+      $display("ERROR: adc: cannot write %s", path);
+    end
+  endtask
+
+  function automatic longint unsigned next_mix();
+    longint unsigned z;
+    mix_state = mix_state + 64'h9E37_79B9_7F4A_7C15;
+    z = mix_state;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic void open_pass();
+    longint unsigned draw;
+    if (scrambled) begin
+      draw = next_mix();
+      pass_offset = int'(draw % longint'(samples.size()));
+      pass_negate = draw[63];
+    end else begin
+      pass_offset = 0;
+      pass_negate = 1'b0;
+    end
+    if (pass_fd != 0) begin
+      $fdisplay(pass_fd, "pass %0d %0d %0d %0d", played, samples.size(), pass_offset, pass_negate);
+      $fflush(pass_fd);
+    end
+    passes++;
+    pass_open = 1'b1;
+  endfunction
+
+  // Negation saturates, so -8192 plays as 8191
+  function automatic sample_set_t pass_sample();
+    sample_set_t set;
+    longint code;
+    int unsigned index;
+    index = position + pass_offset;
+    if (index >= samples.size()) index -= samples.size();
+    set = samples[index];
+    if (!scrambled) return set;
+    for (int c = 0; c < CHANNELS; c++) begin
+      code = longint'($signed(set[c])) >>> 2;
+      if (pass_negate) code = -code;
+      if (code > 8191) code = 8191;
+      set[c] = WORD_W'(code << 2);
+    end
+    return set;
+  endfunction
 
   // Random valid gaps, gap lengths 1 to length_max clocks
   task automatic set_gaps(input int unsigned per_mille, input int unsigned length_max = 1);
@@ -158,11 +236,12 @@ module mbt_adc_player #(
             999, 0
         ) < gap_per_mille)) begin
       adc_valid_o <= 1'b1;
+      if (!pass_open) open_pass();
       if (carrier_on) begin
         // A declaration with an initializer here is static and is set only
         // once, so the set is loaded from the file by a separate assignment.
         sample_set_t set;
-        set = samples[position];
+        set = pass_sample();
         for (int c = 0; c < CHANNELS; c++) set[c] = add_carrier(set[c], c);
         adc_data_o <= set;
         // frequency from the segment start, so a long ramp gathers no rounding
@@ -171,11 +250,12 @@ module mbt_adc_player #(
         carrier_cycles = carrier_cycles + carrier_freq / SAMPLE_RATE;
         carrier_cycles = carrier_cycles - $floor(carrier_cycles);
       end else begin
-        adc_data_o <= samples[position];
+        adc_data_o <= pass_sample();
       end
       played      <= played + 1;
       if (position + 1 == samples.size()) begin
         position = 0;
+        pass_open = 1'b0;
         if (!wrap) finished = 1'b1;
       end else begin
         position = position + 1;

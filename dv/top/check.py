@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from mbt_model import records as record_model  # noqa: E402
+from mbt_model import signals  # noqa: E402
 from mbt_model import top  # noqa: E402
 
 MEAS, EVENT, STATUS = 1, 2, 3
@@ -625,6 +626,40 @@ def check_reacq(expected, marks):
     return failures
 
 
+def check_passes(path, seed):
+    """Every pass of the ADC model against the model's draw from the test seed."""
+    failures = []
+    if not path.exists():
+        return [f"no pass log {path.name} from the ADC model"]
+    draws = None
+    count = 0
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            try:
+                if words[0] == "seed":
+                    if int(words[1]) != seed:
+                        failures.append(f"ADC model seeded with {words[1]}, test seed {seed}")
+                    draws = signals.NoisePasses(int(words[1]))
+                elif words[0] == "plain":
+                    draws = None
+                elif words[0] == "pass":
+                    start, length, offset, negate = (int(w) for w in words[1:5])
+                    wanted = draws.draw(length) if draws else (0, 0)
+                    if (offset, negate) != wanted:
+                        failures.append(f"pass from sample {start}: offset {offset} sign {negate}, "
+                                        f"model {wanted[0]} sign {wanted[1]}")
+                    count += 1
+                else:
+                    raise ValueError(words[0])
+            except (IndexError, ValueError) as error:
+                raise SystemExit(f"{path}:{number}: cannot parse {line.strip()!r}") from error
+    if count == 0:
+        failures.append("the ADC model started no pass")
+    print(f"{count} passes of the ADC model match the model's draws")
+    return failures[:10]
+
+
 def check_records(opts, out, epochs):
     failures = check_structure(epochs)
     marks = read_marks(out / "observed.txt")
@@ -715,6 +750,7 @@ def main():
 
     epochs = read_stream(out / "records.txt")
     failures = check_records(opts, out, epochs)
+    failures += check_passes(out / "adc_passes.txt", opts.seed)
     print(f"{sum(len(e) for e in epochs)} records in {len(epochs)} reset epochs")
     if opts.test.startswith("main_"):
         expected = json.loads((out / "expect.json").read_text(encoding="ascii"))

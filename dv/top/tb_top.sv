@@ -182,6 +182,8 @@ module tb_top;
     if (obs_fd == 0) fail($sformatf("cannot write %s", path("observed.txt")));
     $display("test %s seed %0d", test_name, seed);
     u_sink.open_log(path("records.txt"));
+    u_adc.open_log(path("adc_passes.txt"));
+    u_adc.scramble(seed);
 
     u_apb.expected_waits = 1;
     load_registers(path("regs.txt"));

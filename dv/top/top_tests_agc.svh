@@ -11,7 +11,7 @@ task automatic test_agc_headroom();
   logic [31:0] data;
   int rise;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;

@@ -29,6 +29,7 @@ endtask
 // with a new step.
 task automatic test_flags_chain();
   load_expectations(path("expect.txt"));
+  u_adc.plain();
   start_after_reset();
   chain_phase("step", "");
   chain_phase("gain", "gain.txt");
@@ -41,7 +42,7 @@ task automatic test_flags_agc();
   logic [31:0] data;
   logic [ 2:0] state;
 
-  start_synth_carrier();
+  start_carrier();
   repeat (expected("flag_wait_clocks")) @(posedge clk);
   expect_flags("idle", expected("flags_idle"));
 

@@ -25,9 +25,31 @@ function automatic longint expected(input string key);
   return expect_value[key];
 endfunction
 
+// Carrier made by the ADC model on top of a noise file, so that it can fade,
+// step and ramp for as long as a test runs
+localparam real MICRO = 1.0e-6;
+localparam real NANO = 1.0e-9;
+
+real carrier_base_hz = 0.0;
+
+// Channels without their fade flag keep their level
+task automatic set_carrier_levels(input real scale);
+  for (int c = 0; c < 4; c++)
+    u_adc.carrier_level(c, (expected($sformatf("fade%0d", c)) != 0 ? scale : 1.0) *
+                        real'(expected($sformatf("amp%0d_ppb", c))) * NANO,
+                        real'(expected($sformatf("phase%0d_urad", c))) * MICRO);
+endtask
+
+task automatic player_carrier();
+  carrier_base_hz = real'(expected("carrier_uhz")) * MICRO;
+  set_carrier_levels(real'(expected("start_level_ppm")) * MICRO);
+  u_adc.carrier(carrier_base_hz, real'(expected("carrier_rate_mhz_s")) * 1.0e-3);
+endtask
+
 task automatic start_carrier();
   load_expectations(path("expect.txt"));
   u_adc.load(path("adc.txt"));
+  player_carrier();
   u_adc.start(1'b1);
   repeat (10) @(posedge clk);
   release_reset();

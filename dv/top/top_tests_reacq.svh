@@ -59,7 +59,7 @@ task automatic test_seq_pll_holdover();
   logic signed [63:0] freq;
   logic signed [31:0] nco_rate;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -124,7 +124,7 @@ task automatic test_seq_reacq_budget();
   bit reached;
   logic [31:0] data;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;

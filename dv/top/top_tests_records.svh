@@ -280,7 +280,7 @@ task automatic test_seq_holdover();
 
   // Fade just after a C/N0 interval ends, so the model's order holds.
   @(posedge u_dut.u_cn0.cn0_o.valid);
-  u_adc.load(path("fade.txt"));
+  set_carrier_levels(0.0);
   observe("fade");
   wait_state(3'd5, 6 * expected("interval_clocks"), 500, state);
   check(state == 3'd5, $sformatf("no HOLDOVER after the fade, in %s", state_name(state)));
@@ -293,7 +293,7 @@ task automatic test_seq_holdover();
   read_nco(freq, rate);
   observe($sformatf("nco hold %0d %0d", freq, rate));
 
-  u_adc.load(path("adc.txt"));
+  set_carrier_levels(1.0);
   observe("return");
   wait_lock(expected("lock_clocks"), locked);
   check(locked, "no lock after the carrier returned");

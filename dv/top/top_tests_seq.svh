@@ -198,6 +198,7 @@ task automatic test_reset_first_enable();
 
   load_expectations(path("expect.txt"));
   u_adc.load(path("adc.txt"));
+  player_carrier();
   u_adc.start(1'b1);
   repeat (10) @(posedge clk);
   release_reset();
@@ -213,33 +214,6 @@ task automatic test_reset_first_enable();
   check(data[14:12] != 3'd0, "no acquisition event after an ENABLE at reset");
   reg_write("CONTROL", 32'h0);
   repeat (200) @(posedge clk);
-endtask
-
-// Carrier made by the ADC model on top of a noise file, so that it can fade,
-// step and ramp for as long as a test runs
-localparam real MICRO = 1.0e-6;
-localparam real NANO = 1.0e-9;
-
-real carrier_base_hz = 0.0;
-
-// Channels without their fade flag keep their level
-task automatic set_carrier_levels(input real scale);
-  for (int c = 0; c < 4; c++)
-    u_adc.carrier_level(c, (expected($sformatf("fade%0d", c)) != 0 ? scale : 1.0) *
-                        real'(expected($sformatf("amp%0d_ppb", c))) * NANO,
-                        real'(expected($sformatf("phase%0d_urad", c))) * MICRO);
-endtask
-
-task automatic start_synth_carrier();
-  load_expectations(path("expect.txt"));
-  u_adc.load(path("adc.txt"));
-  carrier_base_hz = real'(expected("carrier_uhz")) * MICRO;
-  set_carrier_levels(real'(expected("start_level_ppm")) * MICRO);
-  u_adc.carrier(carrier_base_hz, real'(expected("carrier_rate_mhz_s")) * 1.0e-3);
-  u_adc.start(1'b1);
-  repeat (10) @(posedge clk);
-  release_reset();
-  run_script(path("setup.txt"));
 endtask
 
 task automatic log_nco_port(input string label);
@@ -277,7 +251,7 @@ task automatic test_seq_reacquire();
   bit reached;
   logic [31:0] data;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -301,7 +275,7 @@ task automatic test_seq_reacq_search();
   bit reached;
   logic [31:0] data;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -351,7 +325,7 @@ endtask
 task automatic test_seq_enable_holdover();
   bit reached;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -365,7 +339,7 @@ endtask
 task automatic test_seq_enable_reacquire();
   bit reached;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -385,7 +359,7 @@ task automatic test_seq_drift_beyond();
   bit reached;
   real drift_rate;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -407,7 +381,7 @@ endtask
 // threshold, then the carrier. Loss counts only with a loop or the holdover
 // unit on the NCO, so the verified line goes through FLL to PLL.
 task automatic test_seq_low_search();
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   repeat (expected("dark_clocks")) @(posedge clk);
   #(DRIVE_DELAY);

@@ -83,7 +83,7 @@ task automatic test_seq_third_order();
   bit reached;
   longint unsigned step_cycle;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   wait_state_entry(3'd4, "lock_clocks", reached);
   if (!reached) return;
@@ -119,7 +119,7 @@ task automatic test_seq_ramp_limit();
   real edge_hz;
   real margin_hz;
 
-  start_synth_carrier();
+  start_carrier();
   limit_high = expected("fmax");
   clamp_trip = expected("clamp_trip");
   clamp_load = expected("clamp_load");

@@ -207,3 +207,52 @@ def read_hex(path, bits=None):
                 raise ValueError(f"{path}:{number}: not hex: {text!r}") from error
             values.append(to_signed(v, bits) if bits else v)
     return values
+
+
+# Scrambled passes of the ADC model
+
+MASK64 = (1 << 64) - 1
+
+
+class NoisePasses:
+    """Offset and sign of every pass through a looped noise file.
+
+    The ADC model draws one splitmix64 word from the test seed at the first
+    sample of each pass: the word modulo the file length is the offset of
+    the pass, and bit 63 negates it. All channels share the draw.
+    """
+
+    def __init__(self, seed):
+        self.state = int(seed) & MASK64
+
+    def next_word(self):
+        self.state = (self.state + 0x9E3779B97F4A7C15) & MASK64
+        z = self.state
+        z = ((z ^ (z >> 30)) * 0xBF58476D1CE4E5B9) & MASK64
+        z = ((z ^ (z >> 27)) * 0x94D049BB133111EB) & MASK64
+        return z ^ (z >> 31)
+
+    def draw(self, length):
+        word = self.next_word()
+        return word % length, word >> 63
+
+
+def scrambled_codes(codes, seed, count):
+    """The first ``count`` sample sets that the ADC model plays from ``codes``.
+
+    ``codes`` is an (n, 4) array of signed 14-bit codes as in the file. A
+    negated -8192 saturates to 8191. The added carrier is not included.
+    """
+    codes = np.asarray(codes, dtype=np.int64)
+    length = codes.shape[0]
+    passes = NoisePasses(seed)
+    out = []
+    done = 0
+    while done < count:
+        offset, negate = passes.draw(length)
+        block = np.roll(codes, -offset, axis=0)[: count - done]
+        if negate:
+            block = np.minimum(-block, ADC_MAX)
+        out.append(block)
+        done += block.shape[0]
+    return np.concatenate(out)

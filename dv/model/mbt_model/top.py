@@ -156,7 +156,7 @@ def q88(value):
 
 # Main-path scenario
 
-FILE_SAMPLES = 1 << 20  # the carrier completes whole cycles in the file, so it loops
+FILE_SAMPLES = 1 << 20  # noise file of 1.75 ms, played in scrambled passes
 GRID_HZ = FS / FILE_SAMPLES
 NOISE_SIGMA = 0.18  # of full scale, 4.5 sigma stays inside the ADC range
 AGC_TARGET = 31.0
@@ -267,16 +267,43 @@ def rate_units(hz_per_s):
 
 
 def adc_file(path, scenario, seed):
-    """Channel 0 carrier plus noise, channels 1 to 3 the carrier 6 dB down."""
+    """Noise on every channel, for the carrier of carrier_keys that the ADC model adds.
+
+    Channel 0 carries the carrier and channels 1 to 3 the carrier 6 dB down.
+    Returns the carrier's start phase.
+    """
     rng = signals.rng(seed)
-    n = FILE_SAMPLES
-    amplitude = carrier_amplitude(scenario["cn0"])
-    carrier = signals.tone(n, carrier_hz(scenario), amplitude, phase=rng.uniform(0, 2 * np.pi))
-    channels = [carrier + signals.gaussian_noise(n, NOISE_SIGMA, rng)]
-    for _ in range(3):
-        channels.append(0.5 * carrier + signals.gaussian_noise(n, NOISE_SIGMA, rng))
+    phase = rng.uniform(0, 2 * np.pi)
+    channels = [signals.gaussian_noise(FILE_SAMPLES, NOISE_SIGMA, rng) for _ in range(4)]
     words = np.stack([signals.adc_words(c) for c in channels], axis=1)
     np.savetxt(path, words, fmt="%04x")
+    return phase
+
+
+def carrier_keys(scenario, phase=0.0, channels=None):
+    """Carrier of the ADC model: frequency, ramp, and each channel's level and phase.
+
+    ``channels`` gives channels 1 to 3 as (gain dB, phase degrees) against
+    channel 0, whose phase at the first sample is ``phase``.
+    """
+    amplitude = scenario_amplitude(scenario)
+    if channels is None:
+        channels = scenario.get("channels", [(-6.0, 0.0)] * 3)
+    levels = [(0.0, 0.0)] + list(channels)
+    keys = {
+        "carrier_uhz": int(round(carrier_hz(scenario) * 1e6)),
+        "carrier_rate_mhz_s": int(round(scenario.get("ramp_hz_s", 0.0) * 1e3)),
+        "start_level_ppm": 0 if scenario.get("dark") else 1_000_000,
+    }
+    for c, (gain_db, phase_deg) in enumerate(levels):
+        keys[f"amp{c}_ppb"] = int(round(amplitude * 10 ** (gain_db / 20.0) * 1e9))
+        keys[f"phase{c}_urad"] = int(round((phase + np.radians(phase_deg)) * 1e6))
+    for c, flag in enumerate(scenario.get("fades", [1, 1, 1, 1])):
+        keys[f"fade{c}"] = flag
+    return keys
+
+
+HALF_DB = 20.0 * np.log10(0.5)
 
 
 def expectations(scenario):
@@ -319,11 +346,13 @@ def write_main_stimulus(name, seed, out):
     lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
     lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
     (out / "setup.txt").write_text("\n".join(lines) + "\n", encoding="ascii")
-    adc_file(out / "adc.txt", scenario, seed)
+    phase = adc_file(out / "adc.txt", scenario, seed)
     expected = expectations(scenario)
+    carrier = carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3)
+    expected.update(carrier)
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
         keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
-                "nco_reads", "update_clocks", "lock_settle_updates")
+                "nco_reads", "update_clocks", "lock_settle_updates") + tuple(carrier)
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
@@ -438,20 +467,18 @@ def expected_power_db(scenario):
     return 20.0 * np.log10(scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN / 2**23)
 
 
-def record_adc_file(path, scenario, seed, carrier=True):
-    """Channel 0 carrier and noise, channels 1 to 3 the carrier alone at set gains and phases."""
+def record_adc_file(path, scenario, seed):
+    """Noise on channel 0 and none on channels 1 to 3, whose carrier the ADC model adds alone.
+
+    Returns the carrier's start phase.
+    """
     rng = signals.rng(seed)
-    n = FILE_SAMPLES if carrier else 1 << 16
-    a0 = scenario_amplitude(scenario) if carrier else 0.0
     phase = rng.uniform(0, 2 * np.pi)
     sigma = scenario_sigma(scenario)
-    channels = [signals.tone(n, carrier_hz(scenario), a0, phase=phase)
-                + signals.gaussian_noise(n, sigma, rng)]
-    for gain_db, phase_deg in scenario.get("channels", [(-6.0, 0.0)] * 3):
-        channels.append(signals.tone(n, carrier_hz(scenario), a0 * 10 ** (gain_db / 20.0),
-                                     phase=phase + np.radians(phase_deg)))
-    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    words = np.zeros((FILE_SAMPLES, 4), np.uint16)
+    words[:, 0] = signals.adc_words(signals.gaussian_noise(FILE_SAMPLES, sigma, rng))
     np.savetxt(path, words, fmt="%04x")
+    return phase
 
 
 def write_record_stimulus(name, seed, out):
@@ -463,11 +490,11 @@ def write_record_stimulus(name, seed, out):
     lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
     lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
     (out / "setup.txt").write_text("\n".join(lines) + "\n", encoding="ascii")
-    record_adc_file(out / "adc.txt", scenario, seed)
-    if name == "seq_holdover":
-        record_adc_file(out / "fade.txt", scenario, seed + 1, carrier=False)
+    phase = record_adc_file(out / "adc.txt", scenario, seed)
 
     expected = expectations(scenario)
+    carrier = carrier_keys(scenario, phase)
+    expected.update(carrier)
     decim = RATIO * 2 * (1 << HB_COUNT) * FIR_DECIM
     dump = regs.unpack("MEAS_DUMP", values.get("MEAS_DUMP", regs.BY_NAME["MEAS_DUMP"].reset))
     dump = max(dump["DUMP_LENGTH"], 1)
@@ -498,7 +525,7 @@ def write_record_stimulus(name, seed, out):
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
         keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
                 "nco_reads", "update_clocks", "lock_settle_updates", "meas_clocks",
-                "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq")
+                "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq") + tuple(carrier)
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
         if name == "seq_holdover":
@@ -546,9 +573,7 @@ SEQ_SCENARIOS = {
     "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_dump": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "quiet": True},
     # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
-    # channel 3 20 dB below it. The carrier sits between two lines of the
-    # looped noise file, because a line on the carrier would add the same
-    # phasor to every record.
+    # channel 3 20 dB below it
     "agc_headroom": {"grid_steps": 43.5, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                      "channels": [(-5.0, 150.0), (0.0, 0.0), (-20.0, -60.0)], "fades": [1, 0, 1, 1],
                      "copy": 2, "low_cn0": 35.0},
@@ -710,16 +735,7 @@ def holdover_settings(values, timeout):
 
 def synth_expectations(scenario, expected):
     """Carrier of the ADC model: channel 0, and channels 1 to 3 6 dB down."""
-    amplitude = scenario_amplitude(scenario)
-    levels = [(0.0, 0.0)] + list(scenario.get("channels", [(-6.0, 0.0)] * 3))
-    expected["carrier_uhz"] = int(round(carrier_hz(scenario) * 1e6))
-    expected["carrier_rate_mhz_s"] = int(round(scenario.get("ramp_hz_s", 0.0) * 1e3))
-    for c, (gain_db, phase_deg) in enumerate(levels):
-        expected[f"amp{c}_ppb"] = int(round(amplitude * 10 ** (gain_db / 20.0) * 1e9))
-        expected[f"phase{c}_urad"] = int(round(np.radians(phase_deg) * 1e6))
-    expected["start_level_ppm"] = 0 if scenario.get("dark") else 1_000_000
-    for c, flag in enumerate(scenario.get("fades", [1, 1, 1, 1])):
-        expected[f"fade{c}"] = flag
+    expected.update(carrier_keys(scenario))
 
 
 AGC_SETTLE_UPDATES = 12
@@ -1013,11 +1029,13 @@ def write_seq_stimulus(name, seed, out):
     write_setup(out / "setup.txt", seq_settings(name, scenario))
     if name == "agc_headroom":
         narrow_script(out / "narrow.txt")
+    expected = seq_expectations(name, scenario)
     if scenario.get("synth"):
         noise_file(out / "adc.txt", scenario, seed)
     else:
-        adc_file(out / "adc.txt", scenario, seed)
-    write_expectations(out, seq_expectations(name, scenario))
+        phase = adc_file(out / "adc.txt", scenario, seed)
+        expected.update(carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3))
+    write_expectations(out, expected)
 
 
 # VERIFY timeout boundary
@@ -1039,9 +1057,10 @@ def write_verify_bound_stimulus(name, seed, out):
                                    N_VERIFY_M1=VERIFY_SPECTRA - 1)
     values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=VERIFY_BOUND_TIMEOUTS[0])
     write_setup(out / "setup.txt", values)
-    adc_file(out / "adc.txt", scenario, seed)
+    phase = adc_file(out / "adc.txt", scenario, seed)
 
     expected = expectations(scenario)
+    expected.update(carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3))
     expected["search_clocks"] = 2 * (VERIFY_UNIT_SAMPLES + SETTLE) * sample_clocks
     expected["visits"] = len(VERIFY_BOUND_TIMEOUTS)
     for index, timeout in enumerate(VERIFY_BOUND_TIMEOUTS):
