@@ -597,6 +597,26 @@ def check_synth(test, expected, marks, epoch):
     return failures
 
 
+def check_estimate(expected, marks):
+    """Holdover estimate in lock against the carrier and the held-rate bound of the holdover page."""
+    label = "locked" if expected["estimate_label"] == "locked" else "fade"
+    readings = [words for _, words in marks.get("estimate", []) if words[0] == label]
+    if not readings:
+        return [f"no holdover estimate read at {label}"]
+    freq, rate, carrier = int(readings[0][1]), int(readings[0][2]), float(readings[0][3])
+    error_hz = freq / top.FREQ_UNITS_PER_HZ - carrier
+    rate_hz_s = rate / top.RATE_UNITS_PER_HZ_S
+    bound = expected["hold_rate_bound_hz_s"]
+    print(f"holdover estimate at {label}: {error_hz:+.3f} Hz from the carrier, rate {rate_hz_s:+.2f} Hz/s, "
+          f"bound {bound:.1f} Hz/s")
+    failures = []
+    if abs(error_hz) > expected["hold_freq_tolerance_hz"]:
+        failures.append(f"holdover estimate {error_hz:+.3f} Hz off the carrier")
+    if abs(rate_hz_s) > bound:
+        failures.append(f"held rate {rate_hz_s:+.2f} Hz/s, bound {bound:.1f} Hz/s")
+    return failures
+
+
 def check_reacq(expected, marks):
     """Held NCO after a loss in PLL, and the length of a timed-out FLL visit."""
     failures = []
@@ -731,6 +751,8 @@ def check_records(opts, out, epochs):
         failures += check_commit_records(expected, marks, epoch)
     if opts.test in top.REACQ_SCENARIOS:
         failures += check_reacq(expected, marks)
+    if "estimate_label" in expected:
+        failures += check_estimate(expected, marks)
     if test == "rec_pps_time":
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":

@@ -167,7 +167,7 @@ def strobe_script(rng):
     for r in config_registers() + direct_registers():
         s.write(r.name, r.reset)
     legal = regs.reset_values()
-    legal["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=100)
+    legal["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=100, CIC_SHIFT=regs.largest_cic_shift(100))
     legal["DEC_CFG"] = regs.pack("DEC_CFG", HB_COUNT=1, FIR_DECIM=2)
     s.write("FE_CIC", legal["FE_CIC"])
     s.write("DEC_CFG", legal["DEC_CFG"])
@@ -222,8 +222,11 @@ def _commit(s, values, active, old_shadow):
     """
     _write_set(s, values, old_shadow)
     fail = regs.shadow_check(values)
-    s.read("SHADOW_CHECK", fail)
-    if fail:
+    s.read("SHADOW_CHECK", fail, regs.shadow_check_mask(values))
+    legal = regs.shadow_legal(values)
+    if legal is None:
+        raise ValueError("a commit whose outcome the specification leaves open")
+    if not legal:
         s.write_error("COMMIT", 1)
         s.read("FLAGS", 1 << regs.FLAG_BITS["COMMIT_REFUSED"], REFUSED)
         s.write("FLAGS", 1 << regs.FLAG_BITS["COMMIT_REFUSED"])
@@ -240,7 +243,8 @@ def _commit(s, values, active, old_shadow):
         else:
             s.active(key, value)
     # the shadow set keeps what was written either way
-    for name in ("FE_CIC", "DEC_CFG", "ACQ_STEP", "ACQ_BAND", "FE_FMIN_HI"):
+    for name in ("FE_CIC", "DEC_CFG", "ACQ_STEP", "ACQ_BAND", "FE_FMIN_HI", "ACQ_LINE", "SEQ_PLL",
+                 "TRK_FLL_CONV"):
         s.read(name, values[name])
     return result
 
@@ -251,15 +255,31 @@ def random_set(rng, base):
     r = int(rng.choice([16, 17, 75, 100, 500, 1000, int(rng.integers(0, 1024))]))
     h = int(rng.integers(0, 8))
     d = int(rng.integers(0, 16)) if kind == 0 else int(rng.integers(1, 9))
-    values["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=r, CIC_SHIFT=int(rng.integers(0, 64)))
+    top_shift = regs.largest_cic_shift(r) if r else 63
+    shift = int(rng.choice([top_shift, min(top_shift + 1, 63), int(rng.integers(0, top_shift + 1)),
+                            int(rng.integers(0, 64))]))
+    values["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=r, CIC_SHIFT=shift)
     values["FE_CIC_GAIN"] = int(rng.integers(0, 1 << 18))
     values["DEC_CFG"] = regs.pack("DEC_CFG", HB_COUNT=h, FIR_DECIM=d)
     lo = int(rng.integers(0, 1024))
     hi = int(rng.integers(0, 1024))
     m = int(rng.integers(0, 4))
+    guard_gap = int(rng.integers(0, 4))
+    guard_bins = int(rng.choice([0, int(rng.integers(1, 4))]))
+    values["ACQ_LINE"] = regs.pack("ACQ_LINE", LINE_RATIO=int(rng.integers(0, 1 << 16)),
+                                   GUARD_GAP=guard_gap, GUARD_BINS=guard_bins)
+    reach = m + (guard_gap + guard_bins if guard_bins else 0)
+    band_kind = rng.integers(0, 3)
+    if band_kind == 1:
+        # just inside or outside the guard bins' room
+        lo = reach - int(rng.integers(0, 2))
+        hi = 1023 - reach + int(rng.integers(0, 2))
+    elif band_kind == 2:
+        lo = reach + int(rng.integers(0, 300))
+        hi = 1023 - reach - int(rng.integers(0, 300))
     values["ACQ_BAND"] = regs.pack("ACQ_BAND", INBAND_LO=lo, INBAND_HI=hi, WINDOW_HALF=m)
     k = max(hi - lo - 2 * m, 0)
-    step = int(rng.choice([0, k, k + 1, int(rng.integers(0, 1024))])) & 0x3FF
+    step = int(rng.choice([0, k, k, k + 1, int(rng.integers(0, 1024))])) & 0x3FF
     values["ACQ_STEP"] = regs.pack("ACQ_STEP", STEP_BINS=step, EXCL_BINS=int(rng.integers(0, 256)))
     values["ACQ_BIN_FREQ"] = regs.bin_freq(max(r, 1), min(h, 6), max(min(d, 8), 1))
     fmin = int(rng.integers(-(1 << 62), 1 << 62))
@@ -275,7 +295,102 @@ def random_set(rng, base):
     values["MEAS_DUMP"] = int(rng.choice([slowest, slowest, 0, int(rng.integers(0, 1 << 20))]))
     values["CN0_CFG"] = regs.pack("CN0_CFG", SUB_LOG2=int(rng.integers(0, 16)),
                                   INTERVAL_LOG2=int(rng.choice([10, 12, rng.integers(0, 32)])))
+    values.update(random_tracking(rng, values))
     return values
+
+
+def random_tracking(rng, chain):
+    """PLL coefficients of the design procedure and dwells near both of their bounds."""
+    from mbt_model import loop_design as ld
+    values = {}
+    decim = regs.samples_per_loop(chain)
+    order = int(rng.integers(2, 4))
+    sum_log2 = int(rng.integers(0, 11))
+    avg = int(rng.integers(0, 15))
+    period = min(max(decim, 600), 120_000) * (1 << sum_log2) / top.FS
+    bn = float(rng.uniform(0.005, 0.07)) / period
+    c = ld.pll_coefficients(ld.analog_wn(bn, order), period, order)
+    while max(abs(c[0]), abs(c[1])) / ld.FREQ_UNIT >= 1 << 24 or abs(c[2]) / ld.RATE_UNIT >= 1 << 24:
+        bn /= 4.0
+        c = ld.pll_coefficients(ld.analog_wn(bn, order), period, order)
+    values["TRK_SUM"] = regs.pack("TRK_SUM", PLL_SUM_LOG2=sum_log2, FLL_SUM_LOG2=sum_log2,
+                                  PLL_THIRD_ORDER=order == 3, FLL_AVG_SHIFT=avg)
+    values["TRK_PLL_C1"] = ld.encode(c[0], ld.FREQ_UNIT)
+    values["TRK_PLL_C2"] = ld.encode(c[1], ld.FREQ_UNIT)
+    values["TRK_PLL_C3"] = ld.encode(c[2], ld.RATE_UNIT) if order == 3 else 0
+    if rng.integers(0, 8) == 0:
+        values["TRK_PLL_C3" if order == 3 else "TRK_PLL_C2"] ^= 1 << 31
+    conv_thresh = int(rng.choice([0, int(rng.integers(1, 1 << 16))]))
+    conv_dwell = int(rng.choice([(1 << (avg + 1)) - 1, 1 << (avg + 1), int(rng.integers(0, 1 << 16))]))
+    values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=conv_thresh,
+                                       FLL_CONV_DWELL=conv_dwell)
+    trial = dict(chain)
+    trial.update(values)
+    shortest = regs.shortest_lock_dwell(trial) if decim else None
+    dwell = int(rng.integers(0, 1 << 16))
+    if shortest and rng.integers(0, 4):
+        dwell = shortest - int(rng.integers(0, 2))
+    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=dwell)
+    return values
+
+
+def tracking_set(order, bn, sum_log2, decim=600):
+    """Coefficient registers of the design procedure for a loop of this order and Bn."""
+    from mbt_model import loop_design as ld
+    period = decim * (1 << sum_log2) / top.FS
+    c = ld.pll_coefficients(ld.analog_wn(bn, order), period, order)
+    return {
+        "FE_CIC": regs.BY_NAME["FE_CIC"].reset,
+        "DEC_CFG": regs.BY_NAME["DEC_CFG"].reset,
+        "TRK_SUM": regs.pack("TRK_SUM", FLL_SUM_LOG2=sum_log2, PLL_SUM_LOG2=sum_log2,
+                             PLL_THIRD_ORDER=order == 3, FLL_AVG_SHIFT=4),
+        "TRK_PLL_C1": ld.encode(c[0], ld.FREQ_UNIT),
+        "TRK_PLL_C2": ld.encode(c[1], ld.FREQ_UNIT),
+        "TRK_PLL_C3": ld.encode(c[2], ld.RATE_UNIT) if order == 3 else 0,
+        "TRK_FLL_CONV": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0x100, FLL_CONV_DWELL=32),
+    }
+
+
+def dwell_edge(fields, below):
+    """The set with the shortest legal LOCK_DWELL, or with one update less."""
+    trial = regs.reset_values()
+    trial.update(fields)
+    shortest = regs.shortest_lock_dwell(trial)
+    values = dict(fields)
+    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=shortest - 1 if below else shortest)
+    return values
+
+
+# Loops of both orders at 1 MSPS: the main path's 500 Hz loop, and a 20 Hz
+# loop with 1 ms sums
+DWELL_LOOPS = ((2, 500.0, 6), (3, 500.0, 6), (2, 20.0, 10), (3, 20.0, 10))
+
+
+def lock_dwell_cases(legal):
+    cases = {}
+    for order, bn, sum_log2 in DWELL_LOOPS:
+        fields = tracking_set(order, bn, sum_log2)
+        label = f"order {order}, {bn:g} Hz, sums of 2^{sum_log2}"
+        if legal:
+            cases[f"shortest lock dwell, {label}"] = dwell_edge(fields, False)
+        else:
+            cases[f"lock dwell one short, {label}"] = dwell_edge(fields, True)
+    if not legal:
+        fields = tracking_set(2, 500.0, 6)
+        cases["lock dwell 0"] = dict(fields, SEQ_PLL=regs.pack("SEQ_PLL", LOCK_DWELL=0))
+        negative = dwell_edge(fields, False)
+        negative["TRK_PLL_C2"] |= 1 << 31
+        cases["negative PLL_C2 mantissa"] = negative
+    return cases
+
+
+def fll_dwell_case(shift, offset):
+    fields = tracking_set(2, 500.0, 6)
+    fields = dwell_edge(fields, False)
+    fields["TRK_SUM"] = (fields["TRK_SUM"] & ~(0xF << 24)) | shift << 24
+    fields["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0x100,
+                                       FLL_CONV_DWELL=(1 << (shift + 1)) + offset)
+    return fields
 
 
 def commit_script(rng):
@@ -287,7 +402,7 @@ def commit_script(rng):
     s.note("COMMIT reads zero, GO low does nothing")
     s.read("COMMIT", 0)
     changed = dict(shadow)
-    changed["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=150)
+    changed["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=150, CIC_SHIFT=regs.largest_cic_shift(150))
     s.write("FE_CIC", changed["FE_CIC"])
     s.write("COMMIT", 0x2)
     s.write("COMMIT", 0xFFFFFFFC)
@@ -336,6 +451,25 @@ def commit_script(rng):
         "alpha shift 0": {"HOLD_QUALIFY": regs.pack("HOLD_QUALIFY", ALPHA_SHIFT=0)},
         "beta shift 0": {"HOLD_QUALIFY": regs.pack("HOLD_QUALIFY", BETA_SHIFT=0)},
         "interval too long for the chain": {"CN0_CFG": regs.pack("CN0_CFG", INTERVAL_LOG2=23)},
+        "CIC shift one over at R = 75": {"FE_CIC": regs.pack("FE_CIC", CIC_RATIO=75, CIC_SHIFT=19)},
+        "CIC shift one over at R = 1000": {"FE_CIC": regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=1)},
+        "CIC shift 63 at R = 16": {
+            "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=16, CIC_SHIFT=63),
+            "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=5, FIR_DECIM=1),
+        },
+        "guard bins past bin 0": {
+            "ACQ_BAND": regs.pack("ACQ_BAND", INBAND_LO=3, INBAND_HI=1019, WINDOW_HALF=1),
+            "ACQ_LINE": regs.pack("ACQ_LINE", LINE_RATIO=0x140, GUARD_GAP=1, GUARD_BINS=2),
+            "ACQ_STEP": 0,
+        },
+        "guard bins past bin 1023": {
+            "ACQ_BAND": regs.pack("ACQ_BAND", INBAND_LO=6, INBAND_HI=1018, WINDOW_HALF=0),
+            "ACQ_LINE": regs.pack("ACQ_LINE", GUARD_GAP=3, GUARD_BINS=3),
+            "ACQ_STEP": 0,
+        },
+        **lock_dwell_cases(False),
+        "FLL dwell one short": fll_dwell_case(4, -1),
+        "FLL dwell one short at shift 0": fll_dwell_case(0, -1),
     }
     legal_cases = {
         "largest legal step": {
@@ -347,7 +481,7 @@ def commit_script(rng):
             "ACQ_STEP": regs.pack("ACQ_STEP", STEP_BINS=1011),
         },
         "slowest loop rate": {
-            "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=3),
+            "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=0),
             "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=5, FIR_DECIM=1),
             "CN0_CFG": regs.pack("CN0_CFG", INTERVAL_LOG2=12),
         },
@@ -374,6 +508,31 @@ def commit_script(rng):
             "FE_FMAX_LO": 0x22222222,
             "FE_FMAX_HI": 0x10000000,
         },
+        "largest CIC shift at R = 1000": {
+            "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=0),
+            "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=0, FIR_DECIM=1),
+        },
+        "largest CIC shift at R = 16": {
+            "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=16, CIC_SHIFT=30),
+            "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=5, FIR_DECIM=1),
+        },
+        "guard bins at both band edges": {
+            "ACQ_BAND": regs.pack("ACQ_BAND", INBAND_LO=7, INBAND_HI=1016, WINDOW_HALF=1),
+            "ACQ_LINE": regs.pack("ACQ_LINE", LINE_RATIO=0xFFFF, GUARD_GAP=3, GUARD_BINS=3),
+            "ACQ_STEP": regs.pack("ACQ_STEP", STEP_BINS=1007),
+        },
+        "line test off leaves the guard rule out": {
+            "ACQ_BAND": regs.pack("ACQ_BAND", INBAND_LO=1, INBAND_HI=1022, WINDOW_HALF=1),
+            "ACQ_LINE": regs.pack("ACQ_LINE", LINE_RATIO=0x140, GUARD_GAP=3, GUARD_BINS=0),
+            "ACQ_STEP": 0,
+        },
+        **lock_dwell_cases(True),
+        "FLL dwell at its bound": fll_dwell_case(4, 0),
+        "FLL dwell at its bound at shift 14": fll_dwell_case(14, 0),
+        "convergence off passes both dwells": {
+            "TRK_FLL_CONV": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0, FLL_CONV_DWELL=0),
+            "SEQ_PLL": regs.pack("SEQ_PLL", LOCK_DWELL=1),
+        },
     }
     for title, fields in list(legal_cases.items())[:1] + list(cases.items()) + list(legal_cases.items())[1:]:
         s.note(title)
@@ -381,7 +540,8 @@ def commit_script(rng):
         values.update(fields)
         expected_legal = title in legal_cases
         if (regs.shadow_check(values) == 0) != expected_legal:
-            raise SystemExit(f"model disagrees with the case list on '{title}'")
+            raise SystemExit(f"model disagrees with the case list on '{title}': "
+                             f"{regs.shadow_check(values):03x}")
         active = _commit(s, values, active, shadow)
         shadow = values
         # put a legal shadow back for the next case
@@ -394,6 +554,77 @@ def commit_script(rng):
     s.note("random sets")
     for _ in range(40):
         values = random_set(rng, shadow)
+        active = _commit(s, values, active, shadow)
+        shadow = values
+    return s
+
+
+def edge_pair(s, title, active, shadow, legal_fields, illegal_fields, bit):
+    """COMMIT of a set on the legal side of one check, then one step past it."""
+    s.note(f"{title}: at the bound")
+    values = dict(shadow)
+    values.update(legal_fields)
+    if regs.shadow_check(values):
+        raise SystemExit(f"{title}: the bound fails {regs.shadow_check(values):03x}")
+    active = _commit(s, values, active, shadow)
+    s.note(f"{title}: one step past")
+    past = dict(values)
+    past.update(illegal_fields)
+    if regs.shadow_check(past) != 1 << regs.CHECK_BITS[bit]:
+        raise SystemExit(f"{title}: one step past fails {regs.shadow_check(past):03x}, not {bit} alone")
+    active = _commit(s, past, active, values)
+    _write_set(s, values, past)
+    return active, values
+
+
+# Ratios with a halfband count that keeps the loop rate legal
+CIC_SHIFT_RATIOS = ((16, 5), (17, 5), (75, 2), (100, 2), (333, 0), (999, 0), (1000, 0))
+
+
+def cic_shift_script():
+    s = Script()
+    shadow = regs.reset_values()
+    active = _commit(s, shadow, shadow, shadow)
+    for ratio, hb in CIC_SHIFT_RATIOS:
+        largest = regs.largest_cic_shift(ratio)
+        legal = {"FE_CIC": regs.pack("FE_CIC", CIC_RATIO=ratio, CIC_SHIFT=largest),
+                 "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=hb, FIR_DECIM=1),
+                 "ACQ_BIN_FREQ": regs.bin_freq(ratio, hb, 1)}
+        illegal = {"FE_CIC": regs.pack("FE_CIC", CIC_RATIO=ratio, CIC_SHIFT=largest + 1)}
+        active, shadow = edge_pair(s, f"R = {ratio}, CIC_SHIFT {largest}", active, shadow,
+                                   legal, illegal, "CIC_SHIFT")
+    return s
+
+
+# Loops of both orders at 1 MSPS and at 5 kSPS (R = 1000, H = 5, D = 1)
+LOCK_DWELL_EDGES = DWELL_LOOPS + ((2, 5.0, 4, 64000), (3, 5.0, 4, 64000))
+
+
+def lock_dwell_script():
+    s = Script()
+    shadow = regs.reset_values()
+    active = _commit(s, shadow, shadow, shadow)
+    for loop in LOCK_DWELL_EDGES:
+        order, bn, sum_log2 = loop[:3]
+        decim = loop[3] if len(loop) > 3 else 600
+        fields = tracking_set(order, bn, sum_log2, decim)
+        if decim != 600:
+            fields["FE_CIC"] = regs.pack("FE_CIC", CIC_RATIO=1000, CIC_SHIFT=0)
+            fields["DEC_CFG"] = regs.pack("DEC_CFG", HB_COUNT=5, FIR_DECIM=1)
+            fields["CN0_CFG"] = regs.pack("CN0_CFG", INTERVAL_LOG2=12)
+            fields["MEAS_DUMP"] = regs.pack("MEAS_DUMP", DUMP_LENGTH=10)
+        trial = regs.reset_values()
+        trial.update(fields)
+        shortest = regs.shortest_lock_dwell(trial)
+        legal = dict(fields, SEQ_PLL=regs.pack("SEQ_PLL", LOCK_DWELL=shortest))
+        illegal = {"SEQ_PLL": regs.pack("SEQ_PLL", LOCK_DWELL=shortest - 1)}
+        title = f"order {order}, {bn:g} Hz, sums of 2^{sum_log2}, N = {decim}, dwell {shortest}"
+        active, shadow = edge_pair(s, title, active, shadow, legal, illegal, "LOCK_DWELL")
+        # with the convergence test off the short dwell is legal
+        s.note(f"{title}: convergence off")
+        values = dict(shadow)
+        values.update(illegal)
+        values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0, FLL_CONV_DWELL=32)
         active = _commit(s, values, active, shadow)
         shadow = values
     return s
@@ -445,6 +676,10 @@ def main():
         slverr_script(rng).save(out / "script.txt")
     elif name == "reg_commit":
         commit_script(rng).save(out / "script.txt")
+    elif name == "commit_cic_shift":
+        cic_shift_script().save(out / "script.txt")
+    elif name == "commit_lock_dwell":
+        lock_dwell_script().save(out / "script.txt")
     elif name == "stream_records":
         setup_script().save(out / "setup.txt")
         write_expect(out, {"meas_spacing_ticks": 1000 * 600, "dump_length": 1000,

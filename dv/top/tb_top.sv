@@ -206,6 +206,8 @@ module tb_top;
   `MBT_TEST("reg_strobe", test_script_after_reset())
   `MBT_TEST("reg_slverr", test_script_after_reset())
   `MBT_TEST("reg_commit", test_script_after_reset())
+  `MBT_TEST("commit_cic_shift", test_script_after_reset())
+  `MBT_TEST("commit_lock_dwell", test_script_after_reset())
   `MBT_TEST("reg_w1c", test_reg_w1c())
   `MBT_TEST("reg_flag_clear_race", test_reg_flag_clear_race())
   `MBT_TEST("pps_flag", test_pps_flag())

@@ -141,9 +141,18 @@ function automatic logic [63:0] active_field(input string key, input int index);
     "excl_bins": return 64'(u_dut.u_acq.cfg_i.excl_bins);
     "excl_sweeps": return 64'(u_dut.u_acq.cfg_i.excl_sweeps);
     "sideband_steps": return 64'(u_dut.u_acq.cfg_i.sideband_steps);
+    "line_ratio": return 64'(u_dut.u_acq.cfg_i.line_ratio);
+    "guard_gap": return 64'(u_dut.u_acq.cfg_i.guard_gap);
+    "guard_bins": return 64'(u_dut.u_acq.cfg_i.guard_bins);
     "meas_active": return 64'(u_dut.u_meas.cfg_i.active | 4'b0001);
     "dump_length": return 64'(u_dut.u_meas.cfg_i.dump_length);
     "lock_thresh": return 64'(u_dut.u_track.cfg_i.lock_thresh);
+    "pll_c2": return 64'(unsigned'(u_dut.u_track.cfg_i.pll_c2));
+    "pll_c3": return 64'(unsigned'(u_dut.u_track.cfg_i.pll_c3));
+    "fll_conv_thresh": return 64'(u_dut.u_track.cfg_i.fll_conv_thresh);
+    "fll_conv_dwell": return 64'(u_dut.u_track.cfg_i.fll_conv_dwell);
+    "fll_avg_shift": return 64'(u_dut.u_track.cfg_i.fll_avg_shift);
+    "lock_dwell": return 64'(u_dut.u_sequencer.cfg_i.lock_dwell);
     default: begin
       fail($sformatf("no active field %s", key));
       return '0;

@@ -143,9 +143,12 @@ task automatic test_seq_commit_update();
   reg_read("STATUS", data);
   check(!data[16], "LIVE_PENDING still high after the boundary that applied the set");
 
-  // live set on a loop update
+  // live set on a loop update. COMMIT refuses zero gains while the FLL's
+  // convergence test is on, so it goes off too, which PLL does not use.
   reg_write("TRK_PLL_C1", 32'h0);
   reg_write("TRK_PLL_C2", 32'h0);
+  reg_write("TRK_FLL_CONV", 32'(expected("conv_off_word")));
+  reg_expect("SHADOW_CHECK", 32'h0);
   wait_event(RACE_UPDATE, cycle, update);
   update += expected("update_clocks");
   fork

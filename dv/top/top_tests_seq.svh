@@ -230,8 +230,20 @@ endtask
 
 // Waits for C/N0 intervals after the lock dwell, so that the holdover
 // tracker has qualified intervals, then fades right after a C/N0 result.
+task automatic log_estimate(input string label);
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] rate;
+  reg_read("HOLD_FREQ_LO", low);
+  reg_read("HOLD_FREQ_HI", high);
+  reg_read("HOLD_RATE", rate);
+  observe($sformatf("estimate %s %0d %0d %0.6f", label, $signed({high, low}), $signed(rate),
+                    u_adc.current_freq()));
+endtask
+
 task automatic fade_after_lock();
   repeat (expected("qualify_clocks")) @(posedge clk);
+  log_estimate("fade");
   @(posedge u_dut.u_cn0.cn0_o.valid);
   #(DRIVE_DELAY);
   set_carrier_levels(0.0);
@@ -390,4 +402,6 @@ task automatic test_seq_low_search();
   set_carrier_levels(1.0);
   observe("return");
   lock_or_fail("after_search");
+  repeat (expected("qualify_clocks")) @(posedge clk);
+  log_estimate("locked");
 endtask

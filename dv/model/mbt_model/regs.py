@@ -112,6 +112,9 @@ CHECK_BITS = {
     "LIMITS": 5,
     "OUTPUT_RATE": 6,
     "HOLDOVER": 7,
+    "CIC_SHIFT": 8,
+    "LOCK_DWELL": 9,
+    "FLL_DWELL": 10,
 }
 
 
@@ -148,7 +151,7 @@ def _build():
         _reg("ACQ_FREQ_HI", 0x034, "RO", [("FREQ_HI", 0, 32)]),
         _reg("ACQ_PEAK", 0x038, "RO", [("PEAK_BIN", 0, 10), ("EVENT", 12, 3), ("FRAC_BIN", 16, 16)]),
         _reg("ACQ_METRIC", 0x03C, "RO", [("PEAK_LOG2", 0, 16), ("SWEEP_COUNT", 16, 16)]),
-        _reg("SHADOW_CHECK", 0x040, "RO", [("FAIL", 0, 8)]),
+        _reg("SHADOW_CHECK", 0x040, "RO", [("FAIL", 0, 11)]),
         _reg("ACQ_OFFSET", 0x044, "RO", [("LINE_OFFSET", 0, 32)]),
         _reg("CN0_STATUS", 0x048, "RO", [("CN0", 0, 16), ("NO_SIGNAL", 16, 1), ("SAT", 17, 1)]),
         _reg(
@@ -248,6 +251,12 @@ def _build():
         ),
         _config(
             "ACQ_THRESH", 0x1B8, [("CAND_THRESH", 0, 16, 0), ("VERIFY_THRESH", 16, 16, 0)], RESTART
+        ),
+        _config(
+            "ACQ_LINE",
+            0x1BC,
+            [("LINE_RATIO", 0, 16, 0), ("GUARD_GAP", 16, 2, 0), ("GUARD_BINS", 20, 2, 0)],
+            RESTART,
         ),
         # C/N0, holdover and measurement
         _config(
@@ -349,12 +358,82 @@ def wide(values, lo, hi):
     return to_signed((values[hi] << 32) | values[lo], 64)
 
 
+def lg(value):
+    """Position of the leading one of a positive integer."""
+    return int(value).bit_length() - 1
+
+
+def coefficient(word):
+    """Mantissa (26-bit signed) and right shift of a coefficient register."""
+    return to_signed(word >> 6, 26), word & 0x3F
+
+
+def samples_per_loop(values):
+    """N = R x 2^(H+1) x D, ADC samples per loop sample, as the checks use it."""
+    fe = unpack("FE_CIC", values["FE_CIC"])
+    dec = unpack("DEC_CFG", values["DEC_CFG"])
+    return fe["CIC_RATIO"] * 2 * (1 << dec["HB_COUNT"]) * dec["FIR_DECIM"]
+
+
+def lock_dwell_margin(values):
+    """Left side less right side of the LOCK_DWELL inequality, or None where it does not apply.
+
+    None when FLL_CONV_THRESH is 0, the mantissa is not positive or the
+    dwell is 0, since those decide the check alone. Raises ValueError when
+    N is 0, where lg(N) is not defined.
+    """
+    conv = unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
+    trk = unpack("TRK_SUM", values["TRK_SUM"])
+    dwell = unpack("SEQ_PLL", values["SEQ_PLL"])["LOCK_DWELL"]
+    third = trk["PLL_THIRD_ORDER"]
+    m, s = coefficient(values["TRK_PLL_C3" if third else "TRK_PLL_C2"])
+    if conv["FLL_CONV_THRESH"] == 0 or m <= 0 or dwell == 0:
+        return None
+    n = samples_per_loop(values)
+    if n == 0:
+        raise ValueError("lg(N) with N = 0")
+    k = trk["PLL_SUM_LOG2"]
+    w = lg(dwell)
+    if third:
+        return 3 * w + lg(m) + 2 * lg(n) + 2 * k - s - 48
+    return 2 * w + lg(m) + lg(n) + k - s - 29
+
+
+def lock_dwell_fails(values):
+    conv = unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
+    if conv["FLL_CONV_THRESH"] == 0:
+        return False
+    margin = lock_dwell_margin(values)
+    return margin is None or margin < 0
+
+
+def shortest_lock_dwell(values):
+    """Smallest LOCK_DWELL that COMMIT accepts with these coefficients, or None."""
+    trial = dict(values)
+    for w in range(16):
+        trial["SEQ_PLL"] = (values["SEQ_PLL"] & 0xFFFF) | 1 << (w + 16)
+        if not lock_dwell_fails(trial):
+            return 1 << w
+    return None
+
+
+def largest_cic_shift(ratio):
+    """Largest S with 2^S x R^5 <= 2^50, the host formula of the front end."""
+    shift = 0
+    while shift < 63 and (ratio**5 << (shift + 1)) <= 1 << 50:
+        shift += 1
+    return shift
+
+
+def guard_span(values):
+    line = unpack("ACQ_LINE", values["ACQ_LINE"])
+    return line["GUARD_GAP"] + line["GUARD_BINS"] if line["GUARD_BINS"] else 0
+
+
 def shadow_check(values):
     """SHADOW_CHECK bits for a shadow set given as register values by name.
 
-    Follows the commit-check table: ratio, decimation, halfband count, loop
-    rate, in-band range against the step and window, tracking limits, output
-    rate and the holdover settings.
+    Follows the commit-check table of the interface page, bit by bit.
     """
     fe = unpack("FE_CIC", values["FE_CIC"])
     dec = unpack("DEC_CFG", values["DEC_CFG"])
@@ -363,6 +442,7 @@ def shadow_check(values):
     h = dec["HB_COUNT"]
     d = dec["FIR_DECIM"]
     m = band["WINDOW_HALF"]
+    n = r * 2 * (1 << h) * d
     fail = 0
     if not 16 <= r <= 1000:
         fail |= 1 << CHECK_BITS["RATIO"]
@@ -370,11 +450,13 @@ def shadow_check(values):
         fail |= 1 << CHECK_BITS["DECIM"]
     if not h <= 6:
         fail |= 1 << CHECK_BITS["HB"]
-    if not 600 <= r * 2 * (1 << h) * d <= 120_000:
+    if not 600 <= n <= 120_000:
         fail |= 1 << CHECK_BITS["LOOP_RATE"]
     step = unpack("ACQ_STEP", values["ACQ_STEP"])["STEP_BINS"]
     k = band["INBAND_HI"] - band["INBAND_LO"] - 2 * m
-    band_ok = k >= 1 and step <= k and band["INBAND_LO"] >= m and band["INBAND_HI"] + m <= 1023
+    g = guard_span(values)
+    band_ok = (k >= 1 and step <= k and band["INBAND_LO"] >= m + g
+               and band["INBAND_HI"] + m + g <= 1023)
     if not band_ok:
         fail |= 1 << CHECK_BITS["BAND"]
     fmin = wide(values, "FE_FMIN_LO", "FE_FMIN_HI")
@@ -382,9 +464,8 @@ def shadow_check(values):
     if not fmin < fmax:
         fail |= 1 << CHECK_BITS["LIMITS"]
 
-    decim = r * 2 * (1 << h) * d
     dump = max(unpack("MEAS_DUMP", values["MEAS_DUMP"])["DUMP_LENGTH"], 1)
-    if not 600_000 <= dump * decim <= 600_000_000:
+    if not 600_000 <= dump * n <= 600_000_000:
         fail |= 1 << CHECK_BITS["OUTPUT_RATE"]
 
     thresh = unpack("HOLD_THRESH", values["HOLD_THRESH"])
@@ -398,11 +479,46 @@ def shadow_check(values):
         and count["RECOVERY_COUNT"] != 0
         and qualify["ALPHA_SHIFT"] != 0
         and qualify["BETA_SHIFT"] != 0
-        and decim << interval < 1 << 32
+        and n << interval < 1 << 32
     )
     if not holdover_ok:
         fail |= 1 << CHECK_BITS["HOLDOVER"]
+
+    if (r**5 << fe["CIC_SHIFT"]) > 1 << 50:
+        fail |= 1 << CHECK_BITS["CIC_SHIFT"]
+    try:
+        if lock_dwell_fails(values):
+            fail |= 1 << CHECK_BITS["LOCK_DWELL"]
+    except ValueError:
+        pass
+    conv = unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
+    avg = unpack("TRK_SUM", values["TRK_SUM"])["FLL_AVG_SHIFT"]
+    if conv["FLL_CONV_THRESH"] != 0 and conv["FLL_CONV_DWELL"] < 1 << (avg + 1):
+        fail |= 1 << CHECK_BITS["FLL_DWELL"]
     return fail
+
+
+def shadow_check_mask(values):
+    """Bits of SHADOW_CHECK that the specification decides for this set.
+
+    The LOCK_DWELL inequality takes lg(N), which is not defined for N = 0
+    (a ratio or decimation of 0), so that bit is left out there.
+    """
+    mask = (1 << len(CHECK_BITS)) - 1
+    try:
+        lock_dwell_fails(values)
+    except ValueError:
+        mask &= ~(1 << CHECK_BITS["LOCK_DWELL"])
+    return mask
+
+
+def shadow_legal(values):
+    """True, False, or None when the undecided bit alone would decide it."""
+    fail = shadow_check(values)
+    mask = shadow_check_mask(values)
+    if fail & mask:
+        return False
+    return True if mask == (1 << len(CHECK_BITS)) - 1 else None
 
 
 def bin_freq(ratio, hb_count, fir_decim):

@@ -32,6 +32,8 @@ def active_settings(values):
     band = regs.unpack("ACQ_BAND", values["ACQ_BAND"])
     settle = regs.unpack("ACQ_SETTLE", values["ACQ_SETTLE"])
     thresh = regs.unpack("ACQ_THRESH", values["ACQ_THRESH"])
+    line = regs.unpack("ACQ_LINE", values["ACQ_LINE"])
+    conv = regs.unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
     return {
         "cic_ratio": fe["CIC_RATIO"],
         "cic_shift": fe["CIC_SHIFT"],
@@ -59,9 +61,18 @@ def active_settings(values):
         "excl_bins": step["EXCL_BINS"],
         "excl_sweeps": step["EXCL_SWEEPS"],
         "sideband_steps": settle["SIDEBAND_STEPS"],
+        "line_ratio": line["LINE_RATIO"],
+        "guard_gap": line["GUARD_GAP"],
+        "guard_bins": line["GUARD_BINS"],
         "meas_active": (values["MEAS_ACTIVE"] & 0xF) | 1,
         "dump_length": values["MEAS_DUMP"] & 0xFFFFF,
         "lock_thresh": values["TRK_LOCK"] & 0xFFFF,
+        "pll_c2": values["TRK_PLL_C2"] & FULL,
+        "pll_c3": values["TRK_PLL_C3"] & FULL,
+        "fll_conv_thresh": conv["FLL_CONV_THRESH"],
+        "fll_conv_dwell": conv["FLL_CONV_DWELL"],
+        "fll_avg_shift": regs.unpack("TRK_SUM", values["TRK_SUM"])["FLL_AVG_SHIFT"],
+        "lock_dwell": regs.unpack("SEQ_PLL", values["SEQ_PLL"])["LOCK_DWELL"],
     }
 
 
@@ -166,6 +177,8 @@ PLL_BN = 500.0
 FLL_CONV_HZ = 60.0
 # updates waited in lock before the NCO is read, about two PLL time constants
 LOCK_SETTLE_UPDATES = 48
+# Two time constants of the FLL average (FLL_AVG_SHIFT = 4), the least that COMMIT accepts
+MAIN_CONV_DWELL = 32
 HANDOVER = 32
 CAND_RATIO = 30.0
 SETTLE = 32
@@ -222,7 +235,8 @@ def main_settings(scenario):
     values["TRK_PLL_C3"] = 0
     values["TRK_HANDOVER"] = HANDOVER
     threshold = int(round(FLL_CONV_HZ * period * 2**20))
-    values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=threshold, FLL_CONV_DWELL=8)
+    values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=threshold,
+                                       FLL_CONV_DWELL=MAIN_CONV_DWELL)
     values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=q15(0.6))
 
     # AGC starts at the gain that puts this carrier on the target
@@ -235,7 +249,7 @@ def main_settings(scenario):
     return values
 
 
-def written_frequency_jitter(cn0_dbhz):
+def written_frequency_jitter(cn0_dbhz, c1=None):
     """RMS of the frequency that the PLL writes in lock, in Hz.
 
     The proportional term carries the phase noise of one sum, of variance
@@ -243,8 +257,9 @@ def written_frequency_jitter(cn0_dbhz):
     C/N0) and the frequency state move far less and are left out.
     """
     period = (1 << SUM_LOG2) / LOOP_RATE
-    wn = wn_second_order(PLL_BN)
-    c1 = 2.0 * ZETA * wn - wn * wn * period / 2.0
+    if c1 is None:
+        wn = wn_second_order(PLL_BN)
+        c1 = 2.0 * ZETA * wn - wn * wn * period / 2.0
     snr = 10.0 ** (cn0_dbhz / 10.0) * period
     return c1 * np.sqrt(1.0 / (2.0 * snr)) / (2.0 * np.pi)
 
@@ -310,7 +325,8 @@ def expectations(scenario):
     """Numbers for the testbench and the checker."""
     period_clocks = int(FS / LOOP_RATE) << SUM_LOG2
     nominal = hz_to_freq(IF_HZ)
-    jitter = written_frequency_jitter(scenario["cn0"])
+    wide_c1 = wide_loop()["c"][0] if scenario.get("wide") else None
+    jitter = written_frequency_jitter(scenario["cn0"], wide_c1)
     transient = handover_transient(period_clocks / FS)
     return {
         "carrier_freq": hz_to_freq(carrier_hz(scenario)),
@@ -433,7 +449,7 @@ def record_settings(name, scenario):
         values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=64)
         # The dwell covers the loop's transient after the handover, so that
         # the qualified intervals hold the carrier and not the pull-in.
-        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=settled_dwell())
     return values
 
 
@@ -530,7 +546,7 @@ def write_record_stimulus(name, seed, out):
             handle.write(f"{key} {int(expected[key])}\n")
         if name == "seq_holdover":
             # the handover and the dwell, then two intervals under the lock
-            dwell = HANDOVER + lock_dwell_updates()
+            dwell = HANDOVER + settled_dwell()
             qualify = dwell * expected["update_clocks"] + 2 * expected["interval_clocks"]
             handle.write(f"qualify_clocks {qualify}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
@@ -549,16 +565,18 @@ SEQ_SCENARIOS = {
     # fades at the ADC, with the carrier made by the ADC model
     "seq_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                       "timeout": 2, "settled_dwell": True},
-    "seq_reacq_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 2, "settled_dwell": True},
-    "seq_enable_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                            "timeout": 8},
-    "seq_enable_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                             "timeout": 2},
-    "seq_drift_beyond": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 8},
-    "seq_low_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                       "timeout": 8, "dark": True},
+    # the fastest settings: wide loop, shortest FLL dwell, one narrow sweep of one step
+    "seq_reacq_search": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 2, "wide": True, "fast": True, "reacq_limit": 1,
+                         "narrow_steps": 0},
+    "seq_enable_holdover": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                            "timeout": 8, "wide": True, "estimate": "fade"},
+    "seq_enable_reacquire": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                             "timeout": 2, "wide": True, "estimate": "fade"},
+    "seq_drift_beyond": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 8, "wide": True, "estimate": "fade"},
+    "seq_low_search": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                       "timeout": 8, "dark": True, "wide": True, "estimate": "locked"},
     # third-order loop on a 50 kHz/s ramp, which steps to 20 kHz/s in the handover.
     # At 80 dB-Hz the rate noise of the 500 Hz loop is 45 Hz/s RMS, against 300 allowed.
     "seq_third_order": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
@@ -704,9 +722,8 @@ def third_order_lock_in_hz():
 
 
 # Holdover settings for fades within a top-level run: 1.024 ms C/N0
-# intervals, one interval to declare loss or recovery, and a lock dwell of
-# four updates so that intervals qualify soon after lock.
-HOLD_LOCK_DWELL = 4
+# intervals and one interval to declare loss or recovery. The lock dwell is
+# the shortest that COMMIT accepts for the loop in use.
 # With 32 sub-block pairs an interval of noise alone reads up to about
 # 40 dB-Hz (f_loop / 2^(b+1) = 45 dB-Hz times a spread of 0.35), so the
 # reset thresholds of 30 and 33 dB-Hz would see loss and recovery in noise.
@@ -727,10 +744,46 @@ def holdover_settings(values, timeout):
     values["HOLD_THRESH"] = regs.pack("HOLD_THRESH", LOSS_THRESH=q88(HOLD_LOSS_DBHZ),
                                       RECOVERY_THRESH=q88(HOLD_LOSS_DBHZ + 3.0))
     values["HOLD_QUALIFY"] = regs.pack("HOLD_QUALIFY", QUALIFY_THRESH=q88(HOLD_LOSS_DBHZ + 5.0))
-    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
     values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=HOLD_REACQ_LIMIT)
     values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=HOLD_NARROW_STEPS)
     return values
+
+
+# Wide second-order PLL for the holdover tests. Bn T is 0.067 with 64-sample
+# sums, inside the 0.07 of the tracking page for a loop delay under T, so
+# that the shortest lock dwell COMMIT accepts is 64 updates (2.5 million
+# clocks) and still covers four time constants of the slowest mode.
+WIDE_PLL_BN = 1050.0
+FAST_AVG_SHIFT = 2
+
+
+def wide_loop():
+    from . import loop_design as ld
+    period = (1 << SUM_LOG2) / LOOP_RATE
+    return ld.design(WIDE_PLL_BN, period, THIRD_TAU, 2)
+
+
+def wide_settings(values):
+    """PLL words of the wide loop and the shortest lock dwell that COMMIT accepts."""
+    from . import loop_design as ld
+    design = wide_loop()
+    c = design["c"]
+    values["TRK_PLL_C1"] = ld.encode(c[0], ld.FREQ_UNIT)
+    values["TRK_PLL_C2"] = ld.encode(c[1], ld.FREQ_UNIT)
+    values["TRK_PLL_C3"] = 0
+    trial = regs.reset_values()
+    trial.update(values)
+    dwell = regs.shortest_lock_dwell(trial)
+    num, den = ld.closed_loop(c, design["period"], THIRD_TAU)
+    slowest = np.max(np.abs(np.roots(np.trim_zeros(den, "b"))))
+    if dwell < 4.0 / -np.log(slowest):
+        raise ValueError("the shortest legal dwell is under four time constants")
+    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=dwell)
+    return values
+
+
+def scenario_dwell(name, scenario):
+    return regs.unpack("SEQ_PLL", seq_settings(name, scenario)["SEQ_PLL"])["LOCK_DWELL"]
 
 
 def synth_expectations(scenario, expected):
@@ -875,6 +928,18 @@ def seq_settings(name, scenario):
     values = main_settings(scenario)
     if "timeout" in scenario:
         values = holdover_settings(values, scenario["timeout"])
+    if scenario.get("wide"):
+        values = wide_settings(values)
+    if scenario.get("fast"):
+        # the least FLL average and dwell that the FLL_DWELL check accepts
+        trk = regs.unpack("TRK_SUM", values["TRK_SUM"])
+        trk["FLL_AVG_SHIFT"] = FAST_AVG_SHIFT
+        values["TRK_SUM"] = regs.pack("TRK_SUM", **trk)
+        conv = regs.unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
+        values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=conv["FLL_CONV_THRESH"],
+                                           FLL_CONV_DWELL=1 << (FAST_AVG_SHIFT + 1))
+        values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=scenario["reacq_limit"])
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=scenario["narrow_steps"])
     if scenario.get("third"):
         values.update(loop_words(3, THIRD_PLL_BN, THIRD_FLL_BN, SUM_LOG2))
         values["TRK_SUM"] = regs.pack("TRK_SUM", FLL_SUM_LOG2=SUM_LOG2, PLL_SUM_LOG2=SUM_LOG2,
@@ -916,10 +981,11 @@ def seq_expectations(name, scenario):
         dump = regs.BY_NAME["MEAS_DUMP"].reset * int(FS / LOOP_RATE)
         expected.update({
             "interval_clocks": interval,
-            # the lock dwell, then two whole intervals under it
-            "qualify_clocks": HOLD_LOCK_DWELL * update + 2 * interval,
+            # the handover and the lock dwell, then two whole intervals under it
+            "qualify_clocks": (HANDOVER + scenario_dwell(name, scenario)) * update + 2 * interval,
             "hold_clocks": (scenario.get("timeout", 8) + 3) * interval,
-            "reacq_clocks": (2 * HOLD_NARROW_STEPS + 1) * HOLD_REACQ_LIMIT * 1200 * 600,
+            "reacq_clocks": ((2 * scenario.get("narrow_steps", HOLD_NARROW_STEPS) + 1)
+                             * scenario.get("reacq_limit", HOLD_REACQ_LIMIT) * 1200 * 600),
             "stop_watch_clocks": 200_000,
             "reacq_stop_clocks": 300_000,
             "drift_rate_hz_s": int(DRIFT_RATE_HZ_S),
@@ -930,6 +996,12 @@ def seq_expectations(name, scenario):
             "hold_freq_tolerance_hz": 20.0,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
         })
+    if "estimate" in scenario:
+        # second-order loop: the held rate starts from the seed, the search rate of 0
+        interval_s = expected["interval_clocks"] / FS
+        expected["estimate_label"] = scenario["estimate"]
+        expected["hold_rate_bound_hz_s"] = held_rate_bound(WIDE_PLL_BN, scenario["cn0"], interval_s,
+                                                           2.0**-2, 2.0**-5)
     if name == "seq_third_order":
         update = expected["update_clocks"]
         settle = HANDOVER - RATE_STEP_UPDATES + third_order_settle_updates()
@@ -971,6 +1043,8 @@ def seq_expectations(name, scenario):
             "lock_word_boundary": boundary_lock,
             "lock_thresh_boundary": boundary_lock & 0xFFFF,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+            "conv_off_word": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0,
+                                       FLL_CONV_DWELL=MAIN_CONV_DWELL),
         })
     if name == "seq_commit_dump":
         dump = regs.BY_NAME["MEAS_DUMP"].reset
@@ -1248,6 +1322,13 @@ def lock_dwell_updates(pll_bn=PLL_BN):
     return int(np.ceil(-4.0 / np.log(slowest)))
 
 
+def settled_dwell():
+    """Lock dwell of the main-path loop: four time constants, or the shortest that COMMIT accepts."""
+    values = regs.reset_values()
+    values.update(main_settings(SCENARIOS["main_lock_centre"]))
+    return max(lock_dwell_updates(), regs.shortest_lock_dwell(values))
+
+
 # Clocks from a HOLDOVER entry to the NCO load: one loop sample, an
 # interval's processing (400) and HOLD_LATENCY (29), and the steering
 HOLD_LOAD_CLOCKS = 600 + 400 + 29 + 8
@@ -1261,7 +1342,7 @@ REACQ_SCENARIOS = {
                          "timeout": 8, "keep_lock": True, "settled_dwell": True},
     # a recovery budget of 0, so the first return from PLL ends in REACQUIRE
     "seq_reacq_budget": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 8, "budget": 0},
+                         "timeout": 8, "budget": 0, "wide": True},
     "seq_fll_timeout": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0,
                         "fll_timeout": REACQ_FLL_TIMEOUT},
 }
@@ -1282,7 +1363,7 @@ def reacq_settings(scenario, values):
     if scenario.get("keep_lock"):
         values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=0x8000)
     if scenario.get("settled_dwell"):
-        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=settled_dwell())
     if "budget" in scenario:
         values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", RECOVERY_BUDGET=scenario["budget"],
                                            REACQ_LIMIT=HOLD_REACQ_LIMIT)
@@ -1293,7 +1374,7 @@ def reacq_settings(scenario, values):
 
 def reacq_expectations(name, scenario, expected):
     if scenario.get("settled_dwell"):
-        dwell = lock_dwell_updates()
+        dwell = settled_dwell()
         expected["lock_dwell"] = dwell
         expected["qualify_clocks"] = ((HANDOVER + dwell) * expected["update_clocks"]
                                       + 2 * expected["interval_clocks"])
