@@ -617,6 +617,28 @@ def check_estimate(expected, marks):
     return failures
 
 
+def check_silence(expected, marks, epoch):
+    """Before the carrier: sweep-end records alone, counting up, and no state but SEARCH."""
+    failures = []
+    back = [c for c, _ in marks.get("return", [])]
+    if not back:
+        return ["the carrier never came on"]
+    silent = [r for r in epoch if not r["cut"] and r["type"] == EVENT and r["cycle"] < back[0]]
+    moves = [(r["src"], r["dst"]) for r in silent if r["source"] == 1]
+    ends = [r for r in silent if r["source"] == 2]
+    if moves != [(0, 1)]:
+        failures.append(f"transitions {moves} in silence, expected only IDLE to SEARCH")
+    if len(ends) < expected["silent_sweeps"]:
+        failures.append(f"{len(ends)} acquisition records in silence, expected at least "
+                        f"{expected['silent_sweeps']} sweep ends")
+    for number, r in enumerate(ends, 1):
+        if r["event"] != expected["sweep_end_event"] or r["peak"] != 0 or r["sweep"] != number:
+            failures.append(f"acquisition record {r['sequence']} in silence: event {r['event']} "
+                            f"peak bin {r['peak']} sweep {r['sweep']}, expected a sweep end {number}")
+    print(f"{len(ends)} sweep ends in silence")
+    return failures
+
+
 def check_reacq(expected, marks):
     """Held NCO after a loss in PLL, and the length of a timed-out FLL visit."""
     failures = []
@@ -753,6 +775,8 @@ def check_records(opts, out, epochs):
         failures += check_reacq(expected, marks)
     if "estimate_label" in expected:
         failures += check_estimate(expected, marks)
+    if "silent_sweeps" in expected:
+        failures += check_silence(expected, marks, epoch)
     if test == "rec_pps_time":
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":

@@ -218,6 +218,7 @@ module tb_top;
   `MBT_TEST("main_lock_centre", test_main_lock())
   `MBT_TEST("main_lock_sweep", test_main_lock())
   `MBT_TEST("main_enable_abort", test_main_enable_abort())
+  `MBT_TEST("main_line_test", test_main_lock())
   `MBT_TEST("rec_backpressure", test_rec_backpressure())
   `MBT_TEST("rec_pps_time", test_rec_pps_time())
   `MBT_TEST("rec_reset_flight", test_rec_reset_flight())

@@ -405,3 +405,44 @@ task automatic test_seq_low_search();
   repeat (expected("qualify_clocks")) @(posedge clk);
   log_estimate("locked");
 endtask
+
+// Every ADC word zero after ENABLE. Each sweep must end with a SWEEP_END of
+// metric 0 and no candidate, and SEARCH must hold. Then the carrier and the
+// noise come on together, and the line is found, verified and locked.
+task automatic test_acq_silent();
+  logic [31:0] peak;
+  logic [31:0] metric;
+  logic [31:0] status;
+  longint unsigned deadline;
+  int unsigned sweeps = 0;
+
+  start_carrier();
+  reg_write("CONTROL", 32'h1);
+  deadline = cycle + expected("silent_clocks");
+  while (sweeps < expected("silent_sweeps") && cycle < deadline) begin
+    repeat (20_000) @(posedge clk);
+    reg_read("ACQ_PEAK", peak);
+    reg_read("ACQ_METRIC", metric);
+    reg_read("STATUS", status);
+    check(status[2:0] == 3'd1 && status[12] && !status[13], $sformatf(
+          "STATUS %08h in silence, expected SEARCH, ACQ_BUSY and not ACQ_VERIFYING", status));
+    check(peak[14:12] == 3'd0 || peak[14:12] == 3'(expected("sweep_end_event")), $sformatf(
+          "acquisition event %0d in silence", peak[14:12]));
+    if (peak[14:12] != 3'd0) begin
+      check(peak[9:0] == '0 && peak[31:16] == '0 && metric[15:0] == '0, $sformatf(
+            "sweep end in silence with ACQ_PEAK %08h ACQ_METRIC %08h", peak, metric));
+      sweeps = metric[31:16];
+    end
+  end
+  observe($sformatf("silent sweeps %0d", sweeps));
+  check(sweeps >= expected("silent_sweeps"), $sformatf(
+        "%0d sweep ends within %0d clocks of silence", sweeps, expected("silent_clocks")));
+  if (errors != 0) return;
+
+  u_adc.load(path("noise.txt"));
+  set_carrier_levels(1.0);
+  observe("return");
+  lock_or_fail("after_search");
+endtask
+
+`MBT_TEST("acq_silent", test_acq_silent())

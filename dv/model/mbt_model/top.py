@@ -192,7 +192,15 @@ SCENARIOS = {
     "main_lock_sweep": {"grid_steps": 437, "cn0": 70.0, "search_rate_hz_s": 0.0},
     # ENABLE cleared during the first transform, with a search ramp running
     "main_enable_abort": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 5000.0},
+    # the line test and the averaging of the recommended 1 MSPS settings
+    "main_line_test": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "line": True},
 }
+
+# Recommended 1 MSPS line test of the acquisition page: GAP 1, G 3, ratio 1.25, 8 spectra
+LINE_GAP = 1
+LINE_GUARD = 3
+LINE_RATIO = 0x0140
+LINE_SPECTRA = 8
 
 
 def carrier_hz(scenario):
@@ -213,6 +221,13 @@ def main_settings(scenario):
     values["ACQ_SETTLE"] = regs.pack("ACQ_SETTLE", SETTLE=SETTLE, VERIFY_WINDOW=2)
     values["ACQ_RATE"] = rate_units(scenario["search_rate_hz_s"]) & FULL
     values["ACQ_BIN_FREQ"] = regs.bin_freq(RATIO, HB_COUNT, FIR_DECIM)
+    if scenario.get("line"):
+        values["ACQ_LINE"] = regs.pack("ACQ_LINE", LINE_RATIO=LINE_RATIO, GUARD_GAP=LINE_GAP,
+                                       GUARD_BINS=LINE_GUARD)
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=1,
+                                       N_SPECTRA_M1=LINE_SPECTRA - 1)
+    if "span" in scenario:
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=scenario["span"], NARROW_STEPS=1)
 
     # FIR as a pure pass-through on tap 0, so it adds no delay to the loop
     values["DEC_COEF31"] = 0
@@ -347,7 +362,8 @@ def expectations(scenario):
         "poll_gap": 20_000,
         # lock held over ten loop updates
         "lock_polls": max(3, 10 * period_clocks // 20_000),
-        "lock_clocks": 8_000_000,
+        # eight spectra a step take eight times as long
+        "lock_clocks": 14_000_000 if scenario.get("line") else 8_000_000,
     }
 
 
@@ -586,6 +602,9 @@ SEQ_SCENARIOS = {
     # earlier 1.6 kHz, which keeps the line in the same place within its bin.
     "seq_ramp_limit": {"offset_hz": -1600.0 - 2 * BIN_HZ, "cn0": 80.0, "search_rate_hz_s": 0.0,
                        "synth": True, "ramp_hz_s": 200e3, "third": True, "span": 0, "handover": 0},
+    # every ADC word zero until the carrier and the noise come on together
+    "acq_silent": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                   "silent": True, "dark": True, "span": 1},
     # COMMIT in the clock of a loop update, and of a measurement result
     "seq_commit_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
@@ -609,6 +628,7 @@ SEQ_TRANSITIONS = {
     "seq_enable_reacquire": _LOCK_PATH + [(4, 3), (3, 5), (5, 6), (6, 0)],
     "seq_drift_beyond": _LOCK_PATH + [(4, 3), (3, 5), (5, 3), (3, 4)],
     "seq_low_search": _LOCK_PATH,
+    "acq_silent": _LOCK_PATH,
     "seq_third_order": _LOCK_PATH,
     # ENABLE is cleared at the limit, in PLL or after a return to FLL
     "seq_ramp_limit": _LOCK_PATH,
@@ -783,7 +803,8 @@ def wide_settings(values):
 
 
 def scenario_dwell(name, scenario):
-    return regs.unpack("SEQ_PLL", seq_settings(name, scenario)["SEQ_PLL"])["LOCK_DWELL"]
+    word = seq_settings(name, scenario).get("SEQ_PLL", regs.BY_NAME["SEQ_PLL"].reset)
+    return regs.unpack("SEQ_PLL", word)["LOCK_DWELL"]
 
 
 def synth_expectations(scenario, expected):
@@ -920,6 +941,11 @@ def narrow_script(path):
     Path(path).write_text("\n".join(lines) + "\n", encoding="ascii")
 
 
+# Sweeps of silence before the carrier comes on, and the FFT's clocks a transform
+SILENT_SWEEPS = 2
+FFT_CLOCKS = 10_287
+
+
 # Verification over four spectra outlasts a VERIFY_TIMEOUT of 1
 VERIFY_SPECTRA = 4
 
@@ -1002,6 +1028,16 @@ def seq_expectations(name, scenario):
         expected["estimate_label"] = scenario["estimate"]
         expected["hold_rate_bound_hz_s"] = held_rate_bound(WIDE_PLL_BN, scenario["cn0"], interval_s,
                                                            2.0**-2, 2.0**-5)
+    if scenario.get("silent"):
+        span = scenario["span"]
+        step_clocks = (SETTLE + 1024) * int(FS / LOOP_RATE) + FFT_CLOCKS
+        expected.update({
+            "silent_sweeps": SILENT_SWEEPS,
+            "sweep_steps": 2 * span + 1,
+            # each sweep may run 10% long for the plan and the peak search
+            "silent_clocks": int(SILENT_SWEEPS * (2 * span + 1) * step_clocks * 1.1),
+            "sweep_end_event": 4,
+        })
     if name == "seq_third_order":
         update = expected["update_clocks"]
         settle = HANDOVER - RATE_STEP_UPDATES + third_order_settle_updates()
@@ -1104,7 +1140,10 @@ def write_seq_stimulus(name, seed, out):
     if name == "agc_headroom":
         narrow_script(out / "narrow.txt")
     expected = seq_expectations(name, scenario)
-    if scenario.get("synth"):
+    if scenario.get("silent"):
+        np.savetxt(out / "adc.txt", np.zeros((1 << 12, 4), np.int64), fmt="%04x")
+        noise_file(out / "noise.txt", scenario, seed)
+    elif scenario.get("synth"):
         noise_file(out / "adc.txt", scenario, seed)
     else:
         phase = adc_file(out / "adc.txt", scenario, seed)
