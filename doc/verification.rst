@@ -104,7 +104,8 @@ Benches
    * - ``top``
      - ``mbt_top``
      - Every register's reset value, read-back, PSTRB, PSLVERR, COMMIT legal
-       and illegal, W1C and a flag set in the clock of its clear; reset alone,
+       and illegal with each commit check at both of its edges, W1C and a
+       flag set in the clock of its clear; reset alone,
        in mid-traffic and an access in the first clock after it; a silent
        record stream; the main path from a carrier at the ADC through search,
        verification, FLL and PLL, with the NCO frequency read over APB; ENABLE
@@ -151,6 +152,18 @@ file as written.
        locked. The NCO in lock within the handover transient and six times
        the written-frequency jitter. The sweep's add-mode writes land inside
        CIC decimations, at one phase of the 75-clock period.
+   * - ``main_line_test``
+     - The same carrier found with the line test on, at the settings that
+       :doc:`acquisition` recommends for 1 MSPS (``GUARD_GAP`` 1,
+       ``GUARD_BINS`` 3, ``LINE_RATIO`` 1.25, 8 spectra a step), then
+       verified, pulled in and locked with the same checks.
+   * - ``acq_silent``
+     - Every ADC word zero after ENABLE. The sequencer stays in SEARCH, and
+       at least two sweeps end with ``SWEEP_END`` records numbered from 1, a
+       metric, peak bin and fractional bin of 0, ``ACQ_BUSY`` high and
+       ``ACQ_VERIFYING`` low, with no other acquisition event. Then the
+       carrier and the noise come on together, and the line is verified
+       within half a bin and locked.
    * - ``rec_lock_meas``, ``rec_crosspolar``
      - Measurement records in lock against the model, channel 1 35 dB below
        channel 0, and in ``rec_crosspolar`` a crosspolar channel 10 dB
@@ -171,8 +184,9 @@ file as written.
        planted faults.
    * - ``seq_holdover``
      - A fade after lock: PLL, FLL, HOLDOVER and recovery through FLL. The
-       lock dwell is four time constants of the PLL's slowest mode (90
-       updates), as :doc:`holdover` requires of the first qualifying
+       lock dwell is the shortest that COMMIT accepts for the 500 Hz loop,
+       128 updates, which covers four time constants of its slowest mode
+       (90 updates), as :doc:`holdover` requires of the first qualifying
        interval. The held frequency within 20 Hz and the held rate within
        500 Hz/s or the bound of :doc:`holdover` (held rate after lock),
        whichever is tighter.
@@ -197,6 +211,10 @@ file as written.
    * - ``seq_reacq_search``
      - The carrier stays away through ``REACQ_LIMIT`` narrow sweeps, the
        sequencer falls back to SEARCH and locks when the carrier returns.
+       It runs the fastest legal settings: the wide loop below, an FLL
+       average shift of 2 with the FLL dwell of 8 updates that COMMIT then
+       asks for, a ``REACQ_LIMIT`` of 1 and a ``NARROW_STEPS`` of 0, so the
+       narrow search is one sweep of one step.
        In both reacquisition tests the verified line goes from FLL to PLL
        with no HOLDOVER visit, because a new line starts with the loss
        cleared.
@@ -206,7 +224,22 @@ file as written.
        from the held frequency and the PLL locks on the new one.
    * - ``seq_low_search``
      - A search through three C/N0 intervals with no carrier, each below the
-       loss threshold, then the carrier. The verified line must reach PLL.
+       loss threshold, then the carrier. The verified line must reach PLL,
+       and after the lock dwell and two intervals the holdover estimate is
+       checked as below.
+   * - ``commit_cic_shift``
+     - COMMIT at R = 16, 17, 75, 100, 333, 999 and 1,000 (with a halfband
+       count that keeps the loop rate legal) is accepted with the largest
+       ``CIC_SHIFT`` of the host formula and refused with one more:
+       ``PSLVERR``, ``COMMIT_REFUSED``, ``SHADOW_CHECK`` showing the
+       ``CIC_SHIFT`` bit alone, and the active set unchanged.
+   * - ``commit_lock_dwell``
+     - The shortest ``LOCK_DWELL`` that the check allows, and one update
+       less, for second- and third-order loops of the design procedure:
+       500 Hz with 64-sample sums and 20 Hz with 1,024-sample sums at
+       1 MSPS, and 5 Hz with 16-sample sums at 5 kSPS. The shorter dwell is
+       refused with the ``LOCK_DWELL`` bit alone and is accepted once
+       ``FLL_CONV_THRESH`` is 0.
    * - ``seq_third_order``
      - The third-order loop at 80 dB-Hz on a 50 kHz/s ramp that steps to
        20 kHz/s eight updates into the handover. The FLL dwell is the 32
@@ -273,6 +306,22 @@ file as written.
 
 The statistical tolerances of ``agc_headroom`` are wide, because at
 35 dB-Hz a 1 ms coherent sum holds the carrier only 5 dB above the noise.
+
+The main-path settings keep an FLL dwell of 32 updates, two time constants
+of the FLL average (``FLL_AVG_SHIFT`` = 4), which the ``FLL_DWELL`` check
+requires. ``seq_enable_holdover``, ``seq_enable_reacquire``,
+``seq_drift_beyond``, ``seq_low_search``, ``seq_reacq_budget`` and
+``seq_reacq_search`` track with a wide second-order PLL of Bn = 1,050 Hz
+(Bn T = 0.067 with 64-sample sums, inside the 0.07 of :doc:`tracking` for a
+loop delay below T), designed with ``loop_design.py``. Its shortest legal lock
+dwell is 64 updates (2.5 million clocks), above the 51 updates of four time
+constants of its slowest mode, where the 500 Hz loop needs 128. These tests
+run at 80 dB-Hz, except ``seq_reacq_budget`` at 70 dB-Hz. All but
+``seq_reacq_budget`` and ``seq_reacq_search`` read ``HOLD_FREQ`` and
+``HOLD_RATE`` after two C/N0 intervals under the dwell (before the fade, or
+in lock in ``seq_low_search``), and check the frequency within 20 Hz of the
+carrier and the rate within the held-rate bound of :doc:`holdover` for a
+seeded second-order loop, 364 Hz/s here.
 
 Invariants
 ----------
