@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from mbt_model import records as record_model  # noqa: E402
+from mbt_model import signals  # noqa: E402
 from mbt_model import top  # noqa: E402
 
 MEAS, EVENT, STATUS = 1, 2, 3
@@ -596,6 +597,48 @@ def check_synth(test, expected, marks, epoch):
     return failures
 
 
+def check_estimate(expected, marks):
+    """Holdover estimate in lock against the carrier and the held-rate bound of the holdover page."""
+    label = "locked" if expected["estimate_label"] == "locked" else "fade"
+    readings = [words for _, words in marks.get("estimate", []) if words[0] == label]
+    if not readings:
+        return [f"no holdover estimate read at {label}"]
+    freq, rate, carrier = int(readings[0][1]), int(readings[0][2]), float(readings[0][3])
+    error_hz = freq / top.FREQ_UNITS_PER_HZ - carrier
+    rate_hz_s = rate / top.RATE_UNITS_PER_HZ_S
+    bound = expected["hold_rate_bound_hz_s"]
+    print(f"holdover estimate at {label}: {error_hz:+.3f} Hz from the carrier, rate {rate_hz_s:+.2f} Hz/s, "
+          f"bound {bound:.1f} Hz/s")
+    failures = []
+    if abs(error_hz) > expected["hold_freq_tolerance_hz"]:
+        failures.append(f"holdover estimate {error_hz:+.3f} Hz off the carrier")
+    if abs(rate_hz_s) > bound:
+        failures.append(f"held rate {rate_hz_s:+.2f} Hz/s, bound {bound:.1f} Hz/s")
+    return failures
+
+
+def check_silence(expected, marks, epoch):
+    """Before the carrier: sweep-end records alone, counting up, and no state but SEARCH."""
+    failures = []
+    back = [c for c, _ in marks.get("return", [])]
+    if not back:
+        return ["the carrier never came on"]
+    silent = [r for r in epoch if not r["cut"] and r["type"] == EVENT and r["cycle"] < back[0]]
+    moves = [(r["src"], r["dst"]) for r in silent if r["source"] == 1]
+    ends = [r for r in silent if r["source"] == 2]
+    if moves != [(0, 1)]:
+        failures.append(f"transitions {moves} in silence, expected only IDLE to SEARCH")
+    if len(ends) < expected["silent_sweeps"]:
+        failures.append(f"{len(ends)} acquisition records in silence, expected at least "
+                        f"{expected['silent_sweeps']} sweep ends")
+    for number, r in enumerate(ends, 1):
+        if r["event"] != expected["sweep_end_event"] or r["peak"] != 0 or r["sweep"] != number:
+            failures.append(f"acquisition record {r['sequence']} in silence: event {r['event']} "
+                            f"peak bin {r['peak']} sweep {r['sweep']}, expected a sweep end {number}")
+    print(f"{len(ends)} sweep ends in silence")
+    return failures
+
+
 def check_reacq(expected, marks):
     """Held NCO after a loss in PLL, and the length of a timed-out FLL visit."""
     failures = []
@@ -623,6 +666,40 @@ def check_reacq(expected, marks):
                 failures.append(f"FLL left after {updates} updates, FLL_TIMEOUT "
                                 f"{expected['fll_timeout']}")
     return failures
+
+
+def check_passes(path, seed):
+    """Every pass of the ADC model against the model's draw from the test seed."""
+    failures = []
+    if not path.exists():
+        return [f"no pass log {path.name} from the ADC model"]
+    draws = None
+    count = 0
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            try:
+                if words[0] == "seed":
+                    if int(words[1]) != seed:
+                        failures.append(f"ADC model seeded with {words[1]}, test seed {seed}")
+                    draws = signals.NoisePasses(int(words[1]))
+                elif words[0] == "plain":
+                    draws = None
+                elif words[0] == "pass":
+                    start, length, offset, negate = (int(w) for w in words[1:5])
+                    wanted = draws.draw(length) if draws else (0, 0)
+                    if (offset, negate) != wanted:
+                        failures.append(f"pass from sample {start}: offset {offset} sign {negate}, "
+                                        f"model {wanted[0]} sign {wanted[1]}")
+                    count += 1
+                else:
+                    raise ValueError(words[0])
+            except (IndexError, ValueError) as error:
+                raise SystemExit(f"{path}:{number}: cannot parse {line.strip()!r}") from error
+    if count == 0:
+        failures.append("the ADC model started no pass")
+    print(f"{count} passes of the ADC model match the model's draws")
+    return failures[:10]
 
 
 def check_records(opts, out, epochs):
@@ -696,6 +773,10 @@ def check_records(opts, out, epochs):
         failures += check_commit_records(expected, marks, epoch)
     if opts.test in top.REACQ_SCENARIOS:
         failures += check_reacq(expected, marks)
+    if "estimate_label" in expected:
+        failures += check_estimate(expected, marks)
+    if "silent_sweeps" in expected:
+        failures += check_silence(expected, marks, epoch)
     if test == "rec_pps_time":
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":
@@ -715,6 +796,7 @@ def main():
 
     epochs = read_stream(out / "records.txt")
     failures = check_records(opts, out, epochs)
+    failures += check_passes(out / "adc_passes.txt", opts.seed)
     print(f"{sum(len(e) for e in epochs)} records in {len(epochs)} reset epochs")
     if opts.test.startswith("main_"):
         expected = json.loads((out / "expect.json").read_text(encoding="ascii"))

@@ -182,6 +182,8 @@ module tb_top;
     if (obs_fd == 0) fail($sformatf("cannot write %s", path("observed.txt")));
     $display("test %s seed %0d", test_name, seed);
     u_sink.open_log(path("records.txt"));
+    u_adc.open_log(path("adc_passes.txt"));
+    u_adc.scramble(seed);
 
     u_apb.expected_waits = 1;
     load_registers(path("regs.txt"));
@@ -204,6 +206,8 @@ module tb_top;
   `MBT_TEST("reg_strobe", test_script_after_reset())
   `MBT_TEST("reg_slverr", test_script_after_reset())
   `MBT_TEST("reg_commit", test_script_after_reset())
+  `MBT_TEST("commit_cic_shift", test_script_after_reset())
+  `MBT_TEST("commit_lock_dwell", test_script_after_reset())
   `MBT_TEST("reg_w1c", test_reg_w1c())
   `MBT_TEST("reg_flag_clear_race", test_reg_flag_clear_race())
   `MBT_TEST("pps_flag", test_pps_flag())
@@ -214,6 +218,7 @@ module tb_top;
   `MBT_TEST("main_lock_centre", test_main_lock())
   `MBT_TEST("main_lock_sweep", test_main_lock())
   `MBT_TEST("main_enable_abort", test_main_enable_abort())
+  `MBT_TEST("main_line_test", test_main_lock())
   `MBT_TEST("rec_backpressure", test_rec_backpressure())
   `MBT_TEST("rec_pps_time", test_rec_pps_time())
   `MBT_TEST("rec_reset_flight", test_rec_reset_flight())

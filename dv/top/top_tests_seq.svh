@@ -198,6 +198,7 @@ task automatic test_reset_first_enable();
 
   load_expectations(path("expect.txt"));
   u_adc.load(path("adc.txt"));
+  player_carrier();
   u_adc.start(1'b1);
   repeat (10) @(posedge clk);
   release_reset();
@@ -215,33 +216,6 @@ task automatic test_reset_first_enable();
   repeat (200) @(posedge clk);
 endtask
 
-// Carrier made by the ADC model on top of a noise file, so that it can fade,
-// step and ramp for as long as a test runs
-localparam real MICRO = 1.0e-6;
-localparam real NANO = 1.0e-9;
-
-real carrier_base_hz = 0.0;
-
-// Channels without their fade flag keep their level
-task automatic set_carrier_levels(input real scale);
-  for (int c = 0; c < 4; c++)
-    u_adc.carrier_level(c, (expected($sformatf("fade%0d", c)) != 0 ? scale : 1.0) *
-                        real'(expected($sformatf("amp%0d_ppb", c))) * NANO,
-                        real'(expected($sformatf("phase%0d_urad", c))) * MICRO);
-endtask
-
-task automatic start_synth_carrier();
-  load_expectations(path("expect.txt"));
-  u_adc.load(path("adc.txt"));
-  carrier_base_hz = real'(expected("carrier_uhz")) * MICRO;
-  set_carrier_levels(real'(expected("start_level_ppm")) * MICRO);
-  u_adc.carrier(carrier_base_hz, real'(expected("carrier_rate_mhz_s")) * 1.0e-3);
-  u_adc.start(1'b1);
-  repeat (10) @(posedge clk);
-  release_reset();
-  run_script(path("setup.txt"));
-endtask
-
 task automatic log_nco_port(input string label);
   observe($sformatf("ncoport %s %0d %0d %0.6f", label, $signed(u_dut.u_frontend.nco_status_o.freq),
                     $signed(u_dut.u_frontend.nco_status_o.rate), u_adc.current_freq()));
@@ -256,8 +230,20 @@ endtask
 
 // Waits for C/N0 intervals after the lock dwell, so that the holdover
 // tracker has qualified intervals, then fades right after a C/N0 result.
+task automatic log_estimate(input string label);
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] rate;
+  reg_read("HOLD_FREQ_LO", low);
+  reg_read("HOLD_FREQ_HI", high);
+  reg_read("HOLD_RATE", rate);
+  observe($sformatf("estimate %s %0d %0d %0.6f", label, $signed({high, low}), $signed(rate),
+                    u_adc.current_freq()));
+endtask
+
 task automatic fade_after_lock();
   repeat (expected("qualify_clocks")) @(posedge clk);
+  log_estimate("fade");
   @(posedge u_dut.u_cn0.cn0_o.valid);
   #(DRIVE_DELAY);
   set_carrier_levels(0.0);
@@ -277,7 +263,7 @@ task automatic test_seq_reacquire();
   bit reached;
   logic [31:0] data;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -301,7 +287,7 @@ task automatic test_seq_reacq_search();
   bit reached;
   logic [31:0] data;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -351,7 +337,7 @@ endtask
 task automatic test_seq_enable_holdover();
   bit reached;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -365,7 +351,7 @@ endtask
 task automatic test_seq_enable_reacquire();
   bit reached;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -385,7 +371,7 @@ task automatic test_seq_drift_beyond();
   bit reached;
   real drift_rate;
 
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   lock_or_fail("first");
   if (errors != 0) return;
@@ -407,7 +393,7 @@ endtask
 // threshold, then the carrier. Loss counts only with a loop or the holdover
 // unit on the NCO, so the verified line goes through FLL to PLL.
 task automatic test_seq_low_search();
-  start_synth_carrier();
+  start_carrier();
   reg_write("CONTROL", 32'h1);
   repeat (expected("dark_clocks")) @(posedge clk);
   #(DRIVE_DELAY);
@@ -416,4 +402,47 @@ task automatic test_seq_low_search();
   set_carrier_levels(1.0);
   observe("return");
   lock_or_fail("after_search");
+  repeat (expected("qualify_clocks")) @(posedge clk);
+  log_estimate("locked");
 endtask
+
+// Every ADC word zero after ENABLE. Each sweep must end with a SWEEP_END of
+// metric 0 and no candidate, and SEARCH must hold. Then the carrier and the
+// noise come on together, and the line is found, verified and locked.
+task automatic test_acq_silent();
+  logic [31:0] peak;
+  logic [31:0] metric;
+  logic [31:0] status;
+  longint unsigned deadline;
+  int unsigned sweeps = 0;
+
+  start_carrier();
+  reg_write("CONTROL", 32'h1);
+  deadline = cycle + expected("silent_clocks");
+  while (sweeps < expected("silent_sweeps") && cycle < deadline) begin
+    repeat (20_000) @(posedge clk);
+    reg_read("ACQ_PEAK", peak);
+    reg_read("ACQ_METRIC", metric);
+    reg_read("STATUS", status);
+    check(status[2:0] == 3'd1 && status[12] && !status[13], $sformatf(
+          "STATUS %08h in silence, expected SEARCH, ACQ_BUSY and not ACQ_VERIFYING", status));
+    check(peak[14:12] == 3'd0 || peak[14:12] == 3'(expected("sweep_end_event")), $sformatf(
+          "acquisition event %0d in silence", peak[14:12]));
+    if (peak[14:12] != 3'd0) begin
+      check(peak[9:0] == '0 && peak[31:16] == '0 && metric[15:0] == '0, $sformatf(
+            "sweep end in silence with ACQ_PEAK %08h ACQ_METRIC %08h", peak, metric));
+      sweeps = metric[31:16];
+    end
+  end
+  observe($sformatf("silent sweeps %0d", sweeps));
+  check(sweeps >= expected("silent_sweeps"), $sformatf(
+        "%0d sweep ends within %0d clocks of silence", sweeps, expected("silent_clocks")));
+  if (errors != 0) return;
+
+  u_adc.load(path("noise.txt"));
+  set_carrier_levels(1.0);
+  observe("return");
+  lock_or_fail("after_search");
+endtask
+
+`MBT_TEST("acq_silent", test_acq_silent())

@@ -32,6 +32,8 @@ def active_settings(values):
     band = regs.unpack("ACQ_BAND", values["ACQ_BAND"])
     settle = regs.unpack("ACQ_SETTLE", values["ACQ_SETTLE"])
     thresh = regs.unpack("ACQ_THRESH", values["ACQ_THRESH"])
+    line = regs.unpack("ACQ_LINE", values["ACQ_LINE"])
+    conv = regs.unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
     return {
         "cic_ratio": fe["CIC_RATIO"],
         "cic_shift": fe["CIC_SHIFT"],
@@ -59,9 +61,18 @@ def active_settings(values):
         "excl_bins": step["EXCL_BINS"],
         "excl_sweeps": step["EXCL_SWEEPS"],
         "sideband_steps": settle["SIDEBAND_STEPS"],
+        "line_ratio": line["LINE_RATIO"],
+        "guard_gap": line["GUARD_GAP"],
+        "guard_bins": line["GUARD_BINS"],
         "meas_active": (values["MEAS_ACTIVE"] & 0xF) | 1,
         "dump_length": values["MEAS_DUMP"] & 0xFFFFF,
         "lock_thresh": values["TRK_LOCK"] & 0xFFFF,
+        "pll_c2": values["TRK_PLL_C2"] & FULL,
+        "pll_c3": values["TRK_PLL_C3"] & FULL,
+        "fll_conv_thresh": conv["FLL_CONV_THRESH"],
+        "fll_conv_dwell": conv["FLL_CONV_DWELL"],
+        "fll_avg_shift": regs.unpack("TRK_SUM", values["TRK_SUM"])["FLL_AVG_SHIFT"],
+        "lock_dwell": regs.unpack("SEQ_PLL", values["SEQ_PLL"])["LOCK_DWELL"],
     }
 
 
@@ -156,7 +167,7 @@ def q88(value):
 
 # Main-path scenario
 
-FILE_SAMPLES = 1 << 20  # the carrier completes whole cycles in the file, so it loops
+FILE_SAMPLES = 1 << 20  # noise file of 1.75 ms, played in scrambled passes
 GRID_HZ = FS / FILE_SAMPLES
 NOISE_SIGMA = 0.18  # of full scale, 4.5 sigma stays inside the ADC range
 AGC_TARGET = 31.0
@@ -166,6 +177,8 @@ PLL_BN = 500.0
 FLL_CONV_HZ = 60.0
 # updates waited in lock before the NCO is read, about two PLL time constants
 LOCK_SETTLE_UPDATES = 48
+# Two time constants of the FLL average (FLL_AVG_SHIFT = 4), the least that COMMIT accepts
+MAIN_CONV_DWELL = 32
 HANDOVER = 32
 CAND_RATIO = 30.0
 SETTLE = 32
@@ -179,7 +192,15 @@ SCENARIOS = {
     "main_lock_sweep": {"grid_steps": 437, "cn0": 70.0, "search_rate_hz_s": 0.0},
     # ENABLE cleared during the first transform, with a search ramp running
     "main_enable_abort": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 5000.0},
+    # the line test and the averaging of the recommended 1 MSPS settings
+    "main_line_test": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "line": True},
 }
+
+# Recommended 1 MSPS line test of the acquisition page: GAP 1, G 3, ratio 1.25, 8 spectra
+LINE_GAP = 1
+LINE_GUARD = 3
+LINE_RATIO = 0x0140
+LINE_SPECTRA = 8
 
 
 def carrier_hz(scenario):
@@ -200,6 +221,13 @@ def main_settings(scenario):
     values["ACQ_SETTLE"] = regs.pack("ACQ_SETTLE", SETTLE=SETTLE, VERIFY_WINDOW=2)
     values["ACQ_RATE"] = rate_units(scenario["search_rate_hz_s"]) & FULL
     values["ACQ_BIN_FREQ"] = regs.bin_freq(RATIO, HB_COUNT, FIR_DECIM)
+    if scenario.get("line"):
+        values["ACQ_LINE"] = regs.pack("ACQ_LINE", LINE_RATIO=LINE_RATIO, GUARD_GAP=LINE_GAP,
+                                       GUARD_BINS=LINE_GUARD)
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=1,
+                                       N_SPECTRA_M1=LINE_SPECTRA - 1)
+    if "span" in scenario:
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=scenario["span"], NARROW_STEPS=1)
 
     # FIR as a pure pass-through on tap 0, so it adds no delay to the loop
     values["DEC_COEF31"] = 0
@@ -222,7 +250,8 @@ def main_settings(scenario):
     values["TRK_PLL_C3"] = 0
     values["TRK_HANDOVER"] = HANDOVER
     threshold = int(round(FLL_CONV_HZ * period * 2**20))
-    values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=threshold, FLL_CONV_DWELL=8)
+    values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=threshold,
+                                       FLL_CONV_DWELL=MAIN_CONV_DWELL)
     values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=q15(0.6))
 
     # AGC starts at the gain that puts this carrier on the target
@@ -235,7 +264,7 @@ def main_settings(scenario):
     return values
 
 
-def written_frequency_jitter(cn0_dbhz):
+def written_frequency_jitter(cn0_dbhz, c1=None):
     """RMS of the frequency that the PLL writes in lock, in Hz.
 
     The proportional term carries the phase noise of one sum, of variance
@@ -243,8 +272,9 @@ def written_frequency_jitter(cn0_dbhz):
     C/N0) and the frequency state move far less and are left out.
     """
     period = (1 << SUM_LOG2) / LOOP_RATE
-    wn = wn_second_order(PLL_BN)
-    c1 = 2.0 * ZETA * wn - wn * wn * period / 2.0
+    if c1 is None:
+        wn = wn_second_order(PLL_BN)
+        c1 = 2.0 * ZETA * wn - wn * wn * period / 2.0
     snr = 10.0 ** (cn0_dbhz / 10.0) * period
     return c1 * np.sqrt(1.0 / (2.0 * snr)) / (2.0 * np.pi)
 
@@ -267,23 +297,51 @@ def rate_units(hz_per_s):
 
 
 def adc_file(path, scenario, seed):
-    """Channel 0 carrier plus noise, channels 1 to 3 the carrier 6 dB down."""
+    """Noise on every channel, for the carrier of carrier_keys that the ADC model adds.
+
+    Channel 0 carries the carrier and channels 1 to 3 the carrier 6 dB down.
+    Returns the carrier's start phase.
+    """
     rng = signals.rng(seed)
-    n = FILE_SAMPLES
-    amplitude = carrier_amplitude(scenario["cn0"])
-    carrier = signals.tone(n, carrier_hz(scenario), amplitude, phase=rng.uniform(0, 2 * np.pi))
-    channels = [carrier + signals.gaussian_noise(n, NOISE_SIGMA, rng)]
-    for _ in range(3):
-        channels.append(0.5 * carrier + signals.gaussian_noise(n, NOISE_SIGMA, rng))
+    phase = rng.uniform(0, 2 * np.pi)
+    channels = [signals.gaussian_noise(FILE_SAMPLES, NOISE_SIGMA, rng) for _ in range(4)]
     words = np.stack([signals.adc_words(c) for c in channels], axis=1)
     np.savetxt(path, words, fmt="%04x")
+    return phase
+
+
+def carrier_keys(scenario, phase=0.0, channels=None):
+    """Carrier of the ADC model: frequency, ramp, and each channel's level and phase.
+
+    ``channels`` gives channels 1 to 3 as (gain dB, phase degrees) against
+    channel 0, whose phase at the first sample is ``phase``.
+    """
+    amplitude = scenario_amplitude(scenario)
+    if channels is None:
+        channels = scenario.get("channels", [(-6.0, 0.0)] * 3)
+    levels = [(0.0, 0.0)] + list(channels)
+    keys = {
+        "carrier_uhz": int(round(carrier_hz(scenario) * 1e6)),
+        "carrier_rate_mhz_s": int(round(scenario.get("ramp_hz_s", 0.0) * 1e3)),
+        "start_level_ppm": 0 if scenario.get("dark") else 1_000_000,
+    }
+    for c, (gain_db, phase_deg) in enumerate(levels):
+        keys[f"amp{c}_ppb"] = int(round(amplitude * 10 ** (gain_db / 20.0) * 1e9))
+        keys[f"phase{c}_urad"] = int(round((phase + np.radians(phase_deg)) * 1e6))
+    for c, flag in enumerate(scenario.get("fades", [1, 1, 1, 1])):
+        keys[f"fade{c}"] = flag
+    return keys
+
+
+HALF_DB = 20.0 * np.log10(0.5)
 
 
 def expectations(scenario):
     """Numbers for the testbench and the checker."""
     period_clocks = int(FS / LOOP_RATE) << SUM_LOG2
     nominal = hz_to_freq(IF_HZ)
-    jitter = written_frequency_jitter(scenario["cn0"])
+    wide_c1 = wide_loop()["c"][0] if scenario.get("wide") else None
+    jitter = written_frequency_jitter(scenario["cn0"], wide_c1)
     transient = handover_transient(period_clocks / FS)
     return {
         "carrier_freq": hz_to_freq(carrier_hz(scenario)),
@@ -304,7 +362,8 @@ def expectations(scenario):
         "poll_gap": 20_000,
         # lock held over ten loop updates
         "lock_polls": max(3, 10 * period_clocks // 20_000),
-        "lock_clocks": 8_000_000,
+        # eight spectra a step take eight times as long
+        "lock_clocks": 14_000_000 if scenario.get("line") else 8_000_000,
     }
 
 
@@ -319,11 +378,13 @@ def write_main_stimulus(name, seed, out):
     lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
     lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
     (out / "setup.txt").write_text("\n".join(lines) + "\n", encoding="ascii")
-    adc_file(out / "adc.txt", scenario, seed)
+    phase = adc_file(out / "adc.txt", scenario, seed)
     expected = expectations(scenario)
+    carrier = carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3)
+    expected.update(carrier)
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
         keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
-                "nco_reads", "update_clocks", "lock_settle_updates")
+                "nco_reads", "update_clocks", "lock_settle_updates") + tuple(carrier)
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
@@ -404,7 +465,7 @@ def record_settings(name, scenario):
         values["HOLD_COUNT"] = regs.pack("HOLD_COUNT", LOSS_COUNT=1, RECOVERY_COUNT=1, TIMEOUT=64)
         # The dwell covers the loop's transient after the handover, so that
         # the qualified intervals hold the carrier and not the pull-in.
-        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=settled_dwell())
     return values
 
 
@@ -438,20 +499,18 @@ def expected_power_db(scenario):
     return 20.0 * np.log10(scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN / 2**23)
 
 
-def record_adc_file(path, scenario, seed, carrier=True):
-    """Channel 0 carrier and noise, channels 1 to 3 the carrier alone at set gains and phases."""
+def record_adc_file(path, scenario, seed):
+    """Noise on channel 0 and none on channels 1 to 3, whose carrier the ADC model adds alone.
+
+    Returns the carrier's start phase.
+    """
     rng = signals.rng(seed)
-    n = FILE_SAMPLES if carrier else 1 << 16
-    a0 = scenario_amplitude(scenario) if carrier else 0.0
     phase = rng.uniform(0, 2 * np.pi)
     sigma = scenario_sigma(scenario)
-    channels = [signals.tone(n, carrier_hz(scenario), a0, phase=phase)
-                + signals.gaussian_noise(n, sigma, rng)]
-    for gain_db, phase_deg in scenario.get("channels", [(-6.0, 0.0)] * 3):
-        channels.append(signals.tone(n, carrier_hz(scenario), a0 * 10 ** (gain_db / 20.0),
-                                     phase=phase + np.radians(phase_deg)))
-    words = np.stack([signals.adc_words(c) for c in channels], axis=1)
+    words = np.zeros((FILE_SAMPLES, 4), np.uint16)
+    words[:, 0] = signals.adc_words(signals.gaussian_noise(FILE_SAMPLES, sigma, rng))
     np.savetxt(path, words, fmt="%04x")
+    return phase
 
 
 def write_record_stimulus(name, seed, out):
@@ -463,11 +522,11 @@ def write_record_stimulus(name, seed, out):
     lines.append(f"R {regs.addr('SHADOW_CHECK'):03x} 00000000 ffffffff")
     lines.append(f"W {regs.addr('COMMIT'):03x} 00000001 f")
     (out / "setup.txt").write_text("\n".join(lines) + "\n", encoding="ascii")
-    record_adc_file(out / "adc.txt", scenario, seed)
-    if name == "seq_holdover":
-        record_adc_file(out / "fade.txt", scenario, seed + 1, carrier=False)
+    phase = record_adc_file(out / "adc.txt", scenario, seed)
 
     expected = expectations(scenario)
+    carrier = carrier_keys(scenario, phase)
+    expected.update(carrier)
     decim = RATIO * 2 * (1 << HB_COUNT) * FIR_DECIM
     dump = regs.unpack("MEAS_DUMP", values.get("MEAS_DUMP", regs.BY_NAME["MEAS_DUMP"].reset))
     dump = max(dump["DUMP_LENGTH"], 1)
@@ -498,12 +557,12 @@ def write_record_stimulus(name, seed, out):
     with open(out / "expect.txt", "w", encoding="ascii") as handle:
         keys = ("nominal", "search_rate", "settle", "poll_gap", "lock_polls", "lock_clocks",
                 "nco_reads", "update_clocks", "lock_settle_updates", "meas_clocks",
-                "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq")
+                "interval_clocks", "lock_word_new", "lock_thresh_new", "carrier_freq") + tuple(carrier)
         for key in keys:
             handle.write(f"{key} {int(expected[key])}\n")
         if name == "seq_holdover":
             # the handover and the dwell, then two intervals under the lock
-            dwell = HANDOVER + lock_dwell_updates()
+            dwell = HANDOVER + settled_dwell()
             qualify = dwell * expected["update_clocks"] + 2 * expected["interval_clocks"]
             handle.write(f"qualify_clocks {qualify}\n")
     (out / "expect.json").write_text(json.dumps(expected, indent=1), encoding="ascii")
@@ -522,16 +581,18 @@ SEQ_SCENARIOS = {
     # fades at the ADC, with the carrier made by the ADC model
     "seq_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                       "timeout": 2, "settled_dwell": True},
-    "seq_reacq_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 2, "settled_dwell": True},
-    "seq_enable_holdover": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                            "timeout": 8},
-    "seq_enable_reacquire": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                             "timeout": 2},
-    "seq_drift_beyond": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 8},
-    "seq_low_search": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                       "timeout": 8, "dark": True},
+    # the fastest settings: wide loop, shortest FLL dwell, one narrow sweep of one step
+    "seq_reacq_search": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 2, "wide": True, "fast": True, "reacq_limit": 1,
+                         "narrow_steps": 0},
+    "seq_enable_holdover": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                            "timeout": 8, "wide": True, "estimate": "fade"},
+    "seq_enable_reacquire": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                             "timeout": 2, "wide": True, "estimate": "fade"},
+    "seq_drift_beyond": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                         "timeout": 8, "wide": True, "estimate": "fade"},
+    "seq_low_search": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
+                       "timeout": 8, "dark": True, "wide": True, "estimate": "locked"},
     # third-order loop on a 50 kHz/s ramp, which steps to 20 kHz/s in the handover.
     # At 80 dB-Hz the rate noise of the 500 Hz loop is 45 Hz/s RMS, against 300 allowed.
     "seq_third_order": {"grid_steps": 43, "cn0": 80.0, "search_rate_hz_s": 0.0, "synth": True,
@@ -541,14 +602,15 @@ SEQ_SCENARIOS = {
     # earlier 1.6 kHz, which keeps the line in the same place within its bin.
     "seq_ramp_limit": {"offset_hz": -1600.0 - 2 * BIN_HZ, "cn0": 80.0, "search_rate_hz_s": 0.0,
                        "synth": True, "ramp_hz_s": 200e3, "third": True, "span": 0, "handover": 0},
+    # every ADC word zero until the carrier and the noise come on together
+    "acq_silent": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
+                   "silent": True, "dark": True, "span": 1},
     # COMMIT in the clock of a loop update, and of a measurement result
     "seq_commit_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_restart_update": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0},
     "seq_commit_dump": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "quiet": True},
     # channel 1 30 dB above the faded channel 0, channel 2 a copy of channel 0,
-    # channel 3 20 dB below it. The carrier sits between two lines of the
-    # looped noise file, because a line on the carrier would add the same
-    # phasor to every record.
+    # channel 3 20 dB below it
     "agc_headroom": {"grid_steps": 43.5, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
                      "channels": [(-5.0, 150.0), (0.0, 0.0), (-20.0, -60.0)], "fades": [1, 0, 1, 1],
                      "copy": 2, "low_cn0": 35.0},
@@ -566,6 +628,7 @@ SEQ_TRANSITIONS = {
     "seq_enable_reacquire": _LOCK_PATH + [(4, 3), (3, 5), (5, 6), (6, 0)],
     "seq_drift_beyond": _LOCK_PATH + [(4, 3), (3, 5), (5, 3), (3, 4)],
     "seq_low_search": _LOCK_PATH,
+    "acq_silent": _LOCK_PATH,
     "seq_third_order": _LOCK_PATH,
     # ENABLE is cleared at the limit, in PLL or after a return to FLL
     "seq_ramp_limit": _LOCK_PATH,
@@ -679,9 +742,8 @@ def third_order_lock_in_hz():
 
 
 # Holdover settings for fades within a top-level run: 1.024 ms C/N0
-# intervals, one interval to declare loss or recovery, and a lock dwell of
-# four updates so that intervals qualify soon after lock.
-HOLD_LOCK_DWELL = 4
+# intervals and one interval to declare loss or recovery. The lock dwell is
+# the shortest that COMMIT accepts for the loop in use.
 # With 32 sub-block pairs an interval of noise alone reads up to about
 # 40 dB-Hz (f_loop / 2^(b+1) = 45 dB-Hz times a spread of 0.35), so the
 # reset thresholds of 30 and 33 dB-Hz would see loss and recovery in noise.
@@ -702,24 +764,52 @@ def holdover_settings(values, timeout):
     values["HOLD_THRESH"] = regs.pack("HOLD_THRESH", LOSS_THRESH=q88(HOLD_LOSS_DBHZ),
                                       RECOVERY_THRESH=q88(HOLD_LOSS_DBHZ + 3.0))
     values["HOLD_QUALIFY"] = regs.pack("HOLD_QUALIFY", QUALIFY_THRESH=q88(HOLD_LOSS_DBHZ + 5.0))
-    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=HOLD_LOCK_DWELL)
     values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=HOLD_REACQ_LIMIT)
     values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=HOLD_NARROW_STEPS)
     return values
 
 
+# Wide second-order PLL for the holdover tests. Bn T is 0.067 with 64-sample
+# sums, inside the 0.07 of the tracking page for a loop delay under T, so
+# that the shortest lock dwell COMMIT accepts is 64 updates (2.5 million
+# clocks) and still covers four time constants of the slowest mode.
+WIDE_PLL_BN = 1050.0
+FAST_AVG_SHIFT = 2
+
+
+def wide_loop():
+    from . import loop_design as ld
+    period = (1 << SUM_LOG2) / LOOP_RATE
+    return ld.design(WIDE_PLL_BN, period, THIRD_TAU, 2)
+
+
+def wide_settings(values):
+    """PLL words of the wide loop and the shortest lock dwell that COMMIT accepts."""
+    from . import loop_design as ld
+    design = wide_loop()
+    c = design["c"]
+    values["TRK_PLL_C1"] = ld.encode(c[0], ld.FREQ_UNIT)
+    values["TRK_PLL_C2"] = ld.encode(c[1], ld.FREQ_UNIT)
+    values["TRK_PLL_C3"] = 0
+    trial = regs.reset_values()
+    trial.update(values)
+    dwell = regs.shortest_lock_dwell(trial)
+    num, den = ld.closed_loop(c, design["period"], THIRD_TAU)
+    slowest = np.max(np.abs(np.roots(np.trim_zeros(den, "b"))))
+    if dwell < 4.0 / -np.log(slowest):
+        raise ValueError("the shortest legal dwell is under four time constants")
+    values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=dwell)
+    return values
+
+
+def scenario_dwell(name, scenario):
+    word = seq_settings(name, scenario).get("SEQ_PLL", regs.BY_NAME["SEQ_PLL"].reset)
+    return regs.unpack("SEQ_PLL", word)["LOCK_DWELL"]
+
+
 def synth_expectations(scenario, expected):
     """Carrier of the ADC model: channel 0, and channels 1 to 3 6 dB down."""
-    amplitude = scenario_amplitude(scenario)
-    levels = [(0.0, 0.0)] + list(scenario.get("channels", [(-6.0, 0.0)] * 3))
-    expected["carrier_uhz"] = int(round(carrier_hz(scenario) * 1e6))
-    expected["carrier_rate_mhz_s"] = int(round(scenario.get("ramp_hz_s", 0.0) * 1e3))
-    for c, (gain_db, phase_deg) in enumerate(levels):
-        expected[f"amp{c}_ppb"] = int(round(amplitude * 10 ** (gain_db / 20.0) * 1e9))
-        expected[f"phase{c}_urad"] = int(round(np.radians(phase_deg) * 1e6))
-    expected["start_level_ppm"] = 0 if scenario.get("dark") else 1_000_000
-    for c, flag in enumerate(scenario.get("fades", [1, 1, 1, 1])):
-        expected[f"fade{c}"] = flag
+    expected.update(carrier_keys(scenario))
 
 
 AGC_SETTLE_UPDATES = 12
@@ -851,6 +941,11 @@ def narrow_script(path):
     Path(path).write_text("\n".join(lines) + "\n", encoding="ascii")
 
 
+# Sweeps of silence before the carrier comes on, and the FFT's clocks a transform
+SILENT_SWEEPS = 2
+FFT_CLOCKS = 10_287
+
+
 # Verification over four spectra outlasts a VERIFY_TIMEOUT of 1
 VERIFY_SPECTRA = 4
 
@@ -859,6 +954,18 @@ def seq_settings(name, scenario):
     values = main_settings(scenario)
     if "timeout" in scenario:
         values = holdover_settings(values, scenario["timeout"])
+    if scenario.get("wide"):
+        values = wide_settings(values)
+    if scenario.get("fast"):
+        # the least FLL average and dwell that the FLL_DWELL check accepts
+        trk = regs.unpack("TRK_SUM", values["TRK_SUM"])
+        trk["FLL_AVG_SHIFT"] = FAST_AVG_SHIFT
+        values["TRK_SUM"] = regs.pack("TRK_SUM", **trk)
+        conv = regs.unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
+        values["TRK_FLL_CONV"] = regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=conv["FLL_CONV_THRESH"],
+                                           FLL_CONV_DWELL=1 << (FAST_AVG_SHIFT + 1))
+        values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", REACQ_LIMIT=scenario["reacq_limit"])
+        values["ACQ_SPAN"] = regs.pack("ACQ_SPAN", SPAN_STEPS=2, NARROW_STEPS=scenario["narrow_steps"])
     if scenario.get("third"):
         values.update(loop_words(3, THIRD_PLL_BN, THIRD_FLL_BN, SUM_LOG2))
         values["TRK_SUM"] = regs.pack("TRK_SUM", FLL_SUM_LOG2=SUM_LOG2, PLL_SUM_LOG2=SUM_LOG2,
@@ -900,10 +1007,11 @@ def seq_expectations(name, scenario):
         dump = regs.BY_NAME["MEAS_DUMP"].reset * int(FS / LOOP_RATE)
         expected.update({
             "interval_clocks": interval,
-            # the lock dwell, then two whole intervals under it
-            "qualify_clocks": HOLD_LOCK_DWELL * update + 2 * interval,
+            # the handover and the lock dwell, then two whole intervals under it
+            "qualify_clocks": (HANDOVER + scenario_dwell(name, scenario)) * update + 2 * interval,
             "hold_clocks": (scenario.get("timeout", 8) + 3) * interval,
-            "reacq_clocks": (2 * HOLD_NARROW_STEPS + 1) * HOLD_REACQ_LIMIT * 1200 * 600,
+            "reacq_clocks": ((2 * scenario.get("narrow_steps", HOLD_NARROW_STEPS) + 1)
+                             * scenario.get("reacq_limit", HOLD_REACQ_LIMIT) * 1200 * 600),
             "stop_watch_clocks": 200_000,
             "reacq_stop_clocks": 300_000,
             "drift_rate_hz_s": int(DRIFT_RATE_HZ_S),
@@ -913,6 +1021,22 @@ def seq_expectations(name, scenario):
             "dump_clocks": dump,
             "hold_freq_tolerance_hz": 20.0,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+        })
+    if "estimate" in scenario:
+        # second-order loop: the held rate starts from the seed, the search rate of 0
+        interval_s = expected["interval_clocks"] / FS
+        expected["estimate_label"] = scenario["estimate"]
+        expected["hold_rate_bound_hz_s"] = held_rate_bound(WIDE_PLL_BN, scenario["cn0"], interval_s,
+                                                           2.0**-2, 2.0**-5)
+    if scenario.get("silent"):
+        span = scenario["span"]
+        step_clocks = (SETTLE + 1024) * int(FS / LOOP_RATE) + FFT_CLOCKS
+        expected.update({
+            "silent_sweeps": SILENT_SWEEPS,
+            "sweep_steps": 2 * span + 1,
+            # each sweep may run 10% long for the plan and the peak search
+            "silent_clocks": int(SILENT_SWEEPS * (2 * span + 1) * step_clocks * 1.1),
+            "sweep_end_event": 4,
         })
     if name == "seq_third_order":
         update = expected["update_clocks"]
@@ -955,6 +1079,8 @@ def seq_expectations(name, scenario):
             "lock_word_boundary": boundary_lock,
             "lock_thresh_boundary": boundary_lock & 0xFFFF,
             "lock_freq_tolerance_hz": FLL_CONV_HZ + 6.0 * expected["jitter_hz"],
+            "conv_off_word": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0,
+                                       FLL_CONV_DWELL=MAIN_CONV_DWELL),
         })
     if name == "seq_commit_dump":
         dump = regs.BY_NAME["MEAS_DUMP"].reset
@@ -1013,11 +1139,16 @@ def write_seq_stimulus(name, seed, out):
     write_setup(out / "setup.txt", seq_settings(name, scenario))
     if name == "agc_headroom":
         narrow_script(out / "narrow.txt")
-    if scenario.get("synth"):
+    expected = seq_expectations(name, scenario)
+    if scenario.get("silent"):
+        np.savetxt(out / "adc.txt", np.zeros((1 << 12, 4), np.int64), fmt="%04x")
+        noise_file(out / "noise.txt", scenario, seed)
+    elif scenario.get("synth"):
         noise_file(out / "adc.txt", scenario, seed)
     else:
-        adc_file(out / "adc.txt", scenario, seed)
-    write_expectations(out, seq_expectations(name, scenario))
+        phase = adc_file(out / "adc.txt", scenario, seed)
+        expected.update(carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3))
+    write_expectations(out, expected)
 
 
 # VERIFY timeout boundary
@@ -1039,9 +1170,10 @@ def write_verify_bound_stimulus(name, seed, out):
                                    N_VERIFY_M1=VERIFY_SPECTRA - 1)
     values["SEQ_TIMEOUT"] = regs.pack("SEQ_TIMEOUT", VERIFY_TIMEOUT=VERIFY_BOUND_TIMEOUTS[0])
     write_setup(out / "setup.txt", values)
-    adc_file(out / "adc.txt", scenario, seed)
+    phase = adc_file(out / "adc.txt", scenario, seed)
 
     expected = expectations(scenario)
+    expected.update(carrier_keys(scenario, phase, [(HALF_DB, 0.0)] * 3))
     expected["search_clocks"] = 2 * (VERIFY_UNIT_SAMPLES + SETTLE) * sample_clocks
     expected["visits"] = len(VERIFY_BOUND_TIMEOUTS)
     for index, timeout in enumerate(VERIFY_BOUND_TIMEOUTS):
@@ -1229,6 +1361,13 @@ def lock_dwell_updates(pll_bn=PLL_BN):
     return int(np.ceil(-4.0 / np.log(slowest)))
 
 
+def settled_dwell():
+    """Lock dwell of the main-path loop: four time constants, or the shortest that COMMIT accepts."""
+    values = regs.reset_values()
+    values.update(main_settings(SCENARIOS["main_lock_centre"]))
+    return max(lock_dwell_updates(), regs.shortest_lock_dwell(values))
+
+
 # Clocks from a HOLDOVER entry to the NCO load: one loop sample, an
 # interval's processing (400) and HOLD_LATENCY (29), and the steering
 HOLD_LOAD_CLOCKS = 600 + 400 + 29 + 8
@@ -1242,7 +1381,7 @@ REACQ_SCENARIOS = {
                          "timeout": 8, "keep_lock": True, "settled_dwell": True},
     # a recovery budget of 0, so the first return from PLL ends in REACQUIRE
     "seq_reacq_budget": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0, "synth": True,
-                         "timeout": 8, "budget": 0},
+                         "timeout": 8, "budget": 0, "wide": True},
     "seq_fll_timeout": {"grid_steps": 43, "cn0": 70.0, "search_rate_hz_s": 0.0,
                         "fll_timeout": REACQ_FLL_TIMEOUT},
 }
@@ -1263,7 +1402,7 @@ def reacq_settings(scenario, values):
     if scenario.get("keep_lock"):
         values["TRK_LOCK"] = regs.pack("TRK_LOCK", LOCK_THRESH=q15(0.85), UNLOCK_THRESH=0x8000)
     if scenario.get("settled_dwell"):
-        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=lock_dwell_updates())
+        values["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=settled_dwell())
     if "budget" in scenario:
         values["SEQ_RECOVERY"] = regs.pack("SEQ_RECOVERY", RECOVERY_BUDGET=scenario["budget"],
                                            REACQ_LIMIT=HOLD_REACQ_LIMIT)
@@ -1274,7 +1413,7 @@ def reacq_settings(scenario, values):
 
 def reacq_expectations(name, scenario, expected):
     if scenario.get("settled_dwell"):
-        dwell = lock_dwell_updates()
+        dwell = settled_dwell()
         expected["lock_dwell"] = dwell
         expected["qualify_clocks"] = ((HANDOVER + dwell) * expected["update_clocks"]
                                       + 2 * expected["interval_clocks"])
