@@ -212,7 +212,7 @@ def _build():
         _config("TRK_PLL_C3", 0x154, [("PLL_C3", 0, 32, 0)], LIVE),
         _config("TRK_HANDOVER", 0x158, [("HANDOVER_UPDATES", 0, 16, 0)], LIVE),
         _config(
-            "TRK_FLL_CONV", 0x15C, [("FLL_CONV_THRESH", 0, 16, 0), ("FLL_CONV_DWELL", 16, 16, 0)], LIVE
+            "TRK_FLL_CONV", 0x15C, [("FLL_CONV_THRESH", 0, 16, 0), ("FLL_CONV_DWELL", 16, 16, 1)], LIVE
         ),
         _config("TRK_LOCK", 0x160, [("LOCK_THRESH", 0, 16, 0), ("UNLOCK_THRESH", 16, 16, 0)], LIVE),
         _config("AGC_TARGET", 0x180, [("TARGET", 0, 16, 0), ("LOOP_SHIFT", 16, 4, 0)], LIVE),
@@ -378,7 +378,7 @@ def samples_per_loop(values):
 def lock_dwell_margin(values):
     """Left side less right side of the LOCK_DWELL inequality, or None where it does not apply.
 
-    None when FLL_CONV_THRESH is 0, the mantissa is not positive or the
+    None when convergence is off, the mantissa is not positive or the
     dwell is 0, since those decide the check alone. Raises ValueError when
     N is 0, where lg(N) is not defined.
     """
@@ -387,7 +387,7 @@ def lock_dwell_margin(values):
     dwell = unpack("SEQ_PLL", values["SEQ_PLL"])["LOCK_DWELL"]
     third = trk["PLL_THIRD_ORDER"]
     m, s = coefficient(values["TRK_PLL_C3" if third else "TRK_PLL_C2"])
-    if conv["FLL_CONV_THRESH"] == 0 or m <= 0 or dwell == 0:
+    if convergence_off(conv) or m <= 0 or dwell == 0:
         return None
     n = samples_per_loop(values)
     if n == 0:
@@ -399,9 +399,14 @@ def lock_dwell_margin(values):
     return 2 * w + lg(m) + lg(n) + k - s - 29
 
 
+def convergence_off(conv):
+    """A zero threshold with a nonzero dwell is the only setting that never converges."""
+    return conv["FLL_CONV_THRESH"] == 0 and conv["FLL_CONV_DWELL"] != 0
+
+
 def lock_dwell_fails(values):
     conv = unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
-    if conv["FLL_CONV_THRESH"] == 0:
+    if convergence_off(conv):
         return False
     margin = lock_dwell_margin(values)
     return margin is None or margin < 0
@@ -493,7 +498,7 @@ def shadow_check(values):
         pass
     conv = unpack("TRK_FLL_CONV", values["TRK_FLL_CONV"])
     avg = unpack("TRK_SUM", values["TRK_SUM"])["FLL_AVG_SHIFT"]
-    if conv["FLL_CONV_THRESH"] != 0 and conv["FLL_CONV_DWELL"] < 1 << (avg + 1):
+    if not convergence_off(conv) and conv["FLL_CONV_DWELL"] < 1 << (avg + 1):
         fail |= 1 << CHECK_BITS["FLL_DWELL"]
     return fail
 
