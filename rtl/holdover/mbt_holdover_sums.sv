@@ -34,15 +34,15 @@ module mbt_holdover_sums
   // Inputs a clock late, so no accumulator starts from an input path. The label
   // is read in the tick clock itself, which is fine because the previous add
   // settled long before.
-  logic                            tick_q;
-  logic                            last_q;
-  logic                            locked_q;
-  logic                            owned_q;
-  logic                            seed_take_q;
-  logic                            clear_q;
-  logic                            first_tick_q;
-  logic  [CN0_INTERVAL_LOG2_W-1:0] interval_q;
-  freq_t                           freq_q;
+  logic                           tick_q;
+  logic                           last_q;
+  logic                           locked_q;
+  logic                           owned_q;
+  logic                           seed_take_q;
+  logic                           clear_q;
+  logic                           first_tick_q;
+  logic [CN0_INTERVAL_LOG2_W-1:0] interval_q;
+  logic [                   95:0] freq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,7 +60,7 @@ module mbt_holdover_sums
       owned_q     <= owned_i;
       seed_take_q <= seed_take_i;
       clear_q     <= cn0_i.tick && first_tick_q;
-      freq_q      <= cn0_i.tick ? nco_freq_i : '0;
+      freq_q      <= cn0_i.tick ? 96'(nco_freq_i) : '0;
     end
   end
 
@@ -104,8 +104,10 @@ module mbt_holdover_sums
 
   // The frequency register is zero between ticks, so the sum adds on every
   // clock. The first tick of an interval loads its frequency through a mux
-  // after the adders, which keeps the clear off the carry chains.
-  assign addend     = 96'(freq_q);
+  // after the adders, which keeps the clear off the carry chains. The
+  // register holds the sign extension too, so no one sign bit fans out over
+  // the upper chunks.
+  assign addend     = freq_q;
   assign carry_into = {sum_carry_q, 1'b0};
 
   for (genvar i = 0; i < CHUNKS; i++) begin : g_chunk
