@@ -97,10 +97,10 @@ module mbt_comp_fir
   end
 
   // Tap reads
-  // Each pair sum is split at bit 8, the lower part added here behind the
+  // Each pair sum is split at bit 4, the lower part added here behind the
   // tap select and the upper part in the next clock, so neither clock holds
   // a 24-bit carry.
-  localparam int unsigned LOW_W = 8;
+  localparam int unsigned LOW_W = 4;
   localparam int unsigned HIGH_W = DATA_W - LOW_W;
 
   data_t                    tap_a        [MACS];
