@@ -164,7 +164,19 @@ module mbt_scale_mult #(
   logic signed [OUT_W-1:0] outer_q;
   logic signed [OUT_W-1:0] middle_q;
 
-  assign middle = (PIECE_W + 1)'(piece_lh_q) + (PIECE_W + 1)'(piece_hl_q);
+  // The middle sum is a prefix add, because the plain add in front of the
+  // shift missed the clock with margin
+  logic unused_middle_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(PIECE_W + 1)
+  ) u_middle_add (
+      .a_i    ((PIECE_W + 1)'(piece_lh_q)),
+      .b_i    ((PIECE_W + 1)'(piece_hl_q)),
+      .carry_i(1'b0),
+      .sum_o  (middle),
+      .carry_o(unused_middle_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
