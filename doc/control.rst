@@ -373,8 +373,10 @@ steering issues one write of its own in that first clock: load mode with only
 the rate enabled and a rate of zero, so the NCO stays at the frequency it had.
 
 Every load-mode write that carries a frequency is clamped to the tracking
-limits ``FMIN`` and ``FMAX``. The compare runs as two 32-bit halves in the
-first clock and the clamp is applied in the second. A clamped write also
+limits ``FMIN`` and ``FMAX``. In the first clock the frequency of every
+writer is compared with both limits as two 32-bit halves, and the owner then
+picks the results of its own writer, so the compares do not wait for the
+sequencer state. The clamp is applied in the second clock. A clamped write also
 loads a zero rate, so the NCO stops at the limit. Its own rate would carry the
 NCO past the limit, because the NCO ignores its trip point for four clocks
 after a frequency write (see :doc:`frontend`). A clamped write raises

@@ -47,7 +47,63 @@ module mbt_nco_steer
     endcase
   end
 
-  // Stage 1: half compares against both limits
+  // Stage 1: half compares of every writer against both limits. The owner
+  // picks among the results, so the compares start at the writers' registers
+  // and not at the sequencer state.
+  localparam int unsigned WRITERS = 4;
+
+  typedef struct packed {
+    logic lo_upper_lt;
+    logic lo_upper_eq;
+    logic lo_lower_lt;
+    logic hi_upper_gt;
+    logic hi_upper_eq;
+    logic hi_lower_gt;
+  } compare_t;
+
+  // Synthesis would share one set of comparators behind the owner select,
+  // which puts the select back in front of them, so the results are kept
+  freq_t                          writer_freq    [WRITERS];
+  (* keep *) compare_t [WRITERS-1:0] writer_compare;
+  compare_t                       compare;
+
+  // A host freeze and an empty host slot load no frequency, so the host
+  // compare may look at the host frequency alone
+  assign writer_freq[OWNER_HOST]     = host_cmd_i.freq;
+  assign writer_freq[OWNER_ACQ]      = acq_cmd_i.freq;
+  assign writer_freq[OWNER_TRACK]    = track_cmd_i.freq;
+  assign writer_freq[OWNER_HOLDOVER] = holdover_cmd_i.freq;
+
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      writer_compare[w].lo_upper_lt = $signed(
+          writer_freq[w][FREQ_W-1:HALF_W]
+      ) < $signed(
+          limit_lo_i[FREQ_W-1:HALF_W]
+      );
+      writer_compare[w].lo_upper_eq = writer_freq[w][FREQ_W-1:HALF_W]
+          == limit_lo_i[FREQ_W-1:HALF_W];
+      writer_compare[w].lo_lower_lt = writer_freq[w][HALF_W-1:0] < limit_lo_i[HALF_W-1:0];
+      writer_compare[w].hi_upper_gt = $signed(
+          writer_freq[w][FREQ_W-1:HALF_W]
+      ) > $signed(
+          limit_hi_i[FREQ_W-1:HALF_W]
+      );
+      writer_compare[w].hi_upper_eq = writer_freq[w][FREQ_W-1:HALF_W]
+          == limit_hi_i[FREQ_W-1:HALF_W];
+      writer_compare[w].hi_lower_gt = writer_freq[w][HALF_W-1:0] > limit_hi_i[HALF_W-1:0];
+    end
+  end
+
+  always_comb begin
+    unique case (owner_i)
+      OWNER_HOST: compare = writer_compare[OWNER_HOST];
+      OWNER_ACQ: compare = writer_compare[OWNER_ACQ];
+      OWNER_TRACK: compare = writer_compare[OWNER_TRACK];
+      default: compare = writer_compare[OWNER_HOLDOVER];
+    endcase
+  end
+
   nco_cmd_t cmd_q;
   freq_t    limit_lo_q;
   freq_t    limit_hi_q;
@@ -71,24 +127,16 @@ module mbt_nco_steer
       hi_upper_eq_q <= 1'b0;
       hi_lower_gt_q <= 1'b0;
     end else begin
-      owner_prev_q <= owner_i;
-      cmd_q <= selected;
-      limit_lo_q <= limit_lo_i;
-      limit_hi_q <= limit_hi_i;
-      lo_upper_lt_q <= $signed(
-          selected.freq[FREQ_W-1:HALF_W]
-      ) < $signed(
-          limit_lo_i[FREQ_W-1:HALF_W]
-      );
-      lo_upper_eq_q <= selected.freq[FREQ_W-1:HALF_W] == limit_lo_i[FREQ_W-1:HALF_W];
-      lo_lower_lt_q <= selected.freq[HALF_W-1:0] < limit_lo_i[HALF_W-1:0];
-      hi_upper_gt_q <= $signed(
-          selected.freq[FREQ_W-1:HALF_W]
-      ) > $signed(
-          limit_hi_i[FREQ_W-1:HALF_W]
-      );
-      hi_upper_eq_q <= selected.freq[FREQ_W-1:HALF_W] == limit_hi_i[FREQ_W-1:HALF_W];
-      hi_lower_gt_q <= selected.freq[HALF_W-1:0] > limit_hi_i[HALF_W-1:0];
+      owner_prev_q  <= owner_i;
+      cmd_q         <= selected;
+      limit_lo_q    <= limit_lo_i;
+      limit_hi_q    <= limit_hi_i;
+      lo_upper_lt_q <= compare.lo_upper_lt;
+      lo_upper_eq_q <= compare.lo_upper_eq;
+      lo_lower_lt_q <= compare.lo_lower_lt;
+      hi_upper_gt_q <= compare.hi_upper_gt;
+      hi_upper_eq_q <= compare.hi_upper_eq;
+      hi_lower_gt_q <= compare.hi_lower_gt;
     end
   end
 
