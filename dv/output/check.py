@@ -259,7 +259,8 @@ def main():
                  f"high and records were waiting, first after the beat of cycle {gaps[0][0]}")
         drains += 1
 
-    # Latency of a lone record: one clock into the queue, one for admission, n writes, two reads
+    # Latency of a lone record: one clock into the builder, one into the queue, one for
+    # admission, n writes, two reads
     singles = 0
     for (begin, name), (finish, _) in zip(marks, marks[1:]):
         if name != "single":
@@ -267,11 +268,11 @@ def main():
         for header, trigger, beats in headers:
             if begin <= trigger < finish:
                 singles += 1
-                if header - trigger != beats + 4:
+                if header - trigger != beats + 5:
                     fail(f"record of {beats} beats triggered in cycle {trigger} has its header on "
                          f"the stream in cycle {header}, {header - trigger} clocks later, "
-                         f"expected {beats + 4}")
-        print(f"STREAM latency: {singles} lone records checked against n + 4 clocks")
+                         f"expected {beats + 5}")
+        print(f"STREAM latency: {singles} lone records checked against n + 5 clocks")
         if singles < 20:
             fail(f"only {singles} lone records in the latency window")
 
