@@ -3,14 +3,19 @@
 # the step statements that the step task of its width proves.
 
 [tasks]
+add_w16
 add_w17
+add_w18
+add_w19
 add_w20
+add_w21
 add_w23
 add_w24
 add_w25
 add_w27
 add_w29
 add_w43
+step_w17
 step_w20
 step_w27
 step_w36
@@ -21,6 +26,7 @@ step_w48
 tree_r2_w48
 tree_r6_w48
 tree_r7_w43
+tree_r8_w17
 tree_r8_w48
 tree_r10_w20
 tree_r10_w27
@@ -38,10 +44,18 @@ depth 1
 smtbmc yices
 
 [script]
+add_w16: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=16
+add_w16: prep -top mbt_prefix_add_props
 add_w17: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=17
 add_w17: prep -top mbt_prefix_add_props
+add_w18: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=18
+add_w18: prep -top mbt_prefix_add_props
+add_w19: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=19
+add_w19: prep -top mbt_prefix_add_props
 add_w20: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=20
 add_w20: prep -top mbt_prefix_add_props
+add_w21: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=21
+add_w21: prep -top mbt_prefix_add_props
 add_w23: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=23
 add_w23: prep -top mbt_prefix_add_props
 add_w24: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=24
@@ -54,6 +68,8 @@ add_w29: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_pr
 add_w29: prep -top mbt_prefix_add_props
 add_w43: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=43
 add_w43: prep -top mbt_prefix_add_props
+step_w17: read_slang mbt_adder_props.sv --top mbt_carry_save_step_props -G WIDTH=17
+step_w17: prep -top mbt_carry_save_step_props
 step_w20: read_slang mbt_adder_props.sv --top mbt_carry_save_step_props -G WIDTH=20
 step_w20: prep -top mbt_carry_save_step_props
 step_w27: read_slang mbt_adder_props.sv --top mbt_carry_save_step_props -G WIDTH=27
@@ -74,6 +90,8 @@ tree_r6_w48: read_slang mbt_carry_save_tree.sv mbt_adder_props.sv --top mbt_carr
 tree_r6_w48: prep -top mbt_carry_save_tree_props
 tree_r7_w43: read_slang mbt_carry_save_tree.sv mbt_adder_props.sv --top mbt_carry_save_tree_props -G ROWS=7 -G WIDTH=43
 tree_r7_w43: prep -top mbt_carry_save_tree_props
+tree_r8_w17: read_slang mbt_carry_save_tree.sv mbt_adder_props.sv --top mbt_carry_save_tree_props -G ROWS=8 -G WIDTH=17
+tree_r8_w17: prep -top mbt_carry_save_tree_props
 tree_r8_w48: read_slang mbt_carry_save_tree.sv mbt_adder_props.sv --top mbt_carry_save_tree_props -G ROWS=8 -G WIDTH=48
 tree_r8_w48: prep -top mbt_carry_save_tree_props
 tree_r10_w20: read_slang mbt_carry_save_tree.sv mbt_adder_props.sv --top mbt_carry_save_tree_props -G ROWS=10 -G WIDTH=20
