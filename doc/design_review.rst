@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had no part
 in it and who saw only the requirements and the plan. They worked concrete
 cases through it and reported only the faults they could show with a failing
-case. A second reading of the plan added the cases in the second table. Each
+case. Later readings of the plan added the cases in the other tables. Each
 row gives the fix that went into the specification and the test or run that
 covers it. A row whose test is not written yet says so.
 
@@ -214,6 +214,83 @@ refill clock, a long stall and a shared RAM, and found no fault there.
      - Kept at 22 bits, because the error budget needs it for 110 dBc. The
        front-end document and the README state the departure.
      - ``make test-frontend``: the spur searches.
+
+Fourth review
+-------------
+
+Three later changes were reviewed from the documents in the same way: the
+line test and the silent-input rule of the acquisition, the COMMIT checks on
+the CIC pre-shift and the two dwells, and the rule that a seed clears the
+owner flag of its interval. The reviewers recomputed the false-rejection
+figures of the line test from the statistics of averaged periodogram bins with
+the exact 1,024-point kernel and by Monte Carlo, the CIC pre-shift bound from
+the register frames and the lock-dwell inequalities from the coefficient
+formats, and found them right. They worked a line near a band edge, beside an
+exclusion range, a hump edge, a silent and a noise-only input, a COMMIT beside
+a shadow write and the reset set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The dwell checks were bypassed whenever ``FLL_CONV_THRESH`` was 0, on
+       the premise that the FLL then never converges. With
+       ``FLL_CONV_DWELL`` at 0 too it converges on its first update, so a
+       narrow loop with a short lock dwell was accepted. The reset set was
+       that case.
+     - medium
+     - Both dwell checks are bypassed only for a zero threshold with a
+       nonzero dwell, and ``FLL_CONV_DWELL`` resets to 1, so the reset set
+       still passes and never converges.
+     - ``make test-top``: ``reg_reset``, ``reg_commit``,
+       ``commit_lock_dwell``. The zero-threshold, zero-dwell set is not
+       played by a test.
+   * - With the line test on, most noise-only spectra hold no window that
+       passes it, so a noise-only sweep also ends with ``peak_log2`` at 0,
+       while the document said the host could tell it from silence.
+     - medium
+     - The claim is gone. A sweep end with ``peak_log2`` at 0 means no
+       signal, silence or noise without a line.
+     - ``make test-acq``: ``silent``, ``silent_line``, ``noise_only``.
+   * - Two lines M + GAP + 1 to M + GAP + G bins apart and within a factor
+       ``LINE_RATIO`` in power sit in each other's guard bins, so neither
+       window passes. A carrier with a line 4 bins away and 3 dB down at
+       125 kSPS was the peak in none of 4,000 spectra.
+     - medium
+     - None in the design. The acquisition document states the blind zone,
+       also for excluded and held lines.
+     - Document only.
+   * - The recommended line-test settings were derived for M = 1 only. At
+       M = 0 a 40 dB-Hz line midway between bins fails the test in 87% of
+       spectra, and at M = 3 noise windows pass it 36% of the time.
+     - low
+     - The document says the settings hold for M = 1 and gives the rule for
+       other widths.
+     - Document only.
+   * - The leading-one rounding of the lock-dwell rule was given as a factor
+       of about three. A 2.5 Hz third-order loop at 64 us updates is refused
+       for every 16-bit dwell.
+     - low
+     - The factor is stated as 2.8 (second order) and 3.6 (third order), and
+       the refused narrow loop is named as a limit of the rule.
+     - Document only.
+   * - The 10 Hz third-order example coefficient was not the design
+       procedure's value, and the control page stated the dwell guarantee
+       without its condition on the loop's damping.
+     - low
+     - The example takes the procedure's coefficient, and the control page
+       names the condition.
+     - Document only.
+   * - A seed tick late in its interval leaves chain samples mixed under the
+       acquisition's NCO in the next interval, which still counts. No case
+       was found where this changes a loss or recovery count.
+     - undecided
+     - None. Listed in the README's known issues.
+     - Not tested.
 
 Changes after the review
 ------------------------
