@@ -98,6 +98,11 @@ module mbt_top
     assign status_o = holdover_status_t'(u_gates.u_holdover.status_o);
   end
 
+  if (1) begin : u_sequencer
+    seq_cfg_t cfg_i;
+    assign cfg_i = seq_cfg_t'(u_gates.u_sequencer.cfg_i);
+  end
+
   if (1) begin : u_output
     seq_state_e seq_state_i;
     logic pps_reject_o;
