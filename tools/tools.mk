@@ -123,15 +123,18 @@ $(addprefix equiv-,$(LAYOUT_NAMES)): equiv-%:
 	  grep -h "Verdict" eqcheck.log; echo "$* eqcheck exit $$status"; test $$status = 0
 
 # Gate-level runs of the whole design in Poppy: reset from unknown register
-# values, and one test of the top-level bench (GL_TEST). The netlist keeps the
-# blocks' ports as written, because the top-level bench reads some of them.
+# values in four states, and one test of the top-level bench (GL_TEST) in a
+# compiled two-state build. The netlist keeps the blocks' ports as written,
+# because the top-level bench reads some of them. make gl is the release run.
 GL_BUILD := build/gl
-# main_lock_centre runs 6.7 million clocks, some two hours of Poppy at gate
-# level, so the default is the shortest top test on the signal path
-GL_TEST ?= main_enable_abort
+GL_TEST ?= main_lock_centre
+GL_THREADS ?= 1
 GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GL_CELL_DIR)/empty.v
-GL_SIM = poppy sim -nospecify --timescale 1ns/1ps $(GL_CELLS) $(CURDIR)/$(GL_BUILD)/net/mbt_top_gates.v
+GL_NET = $(CURDIR)/$(GL_BUILD)/net/mbt_top_gates.v
+GL_SIM = poppy sim -nospecify --timescale 1ns/1ps $(GL_CELLS) $(GL_NET)
+
+.PHONY: gl-top-build gl-top-four
 
 gl: gl-reset gl-top
 
@@ -149,6 +152,22 @@ gl-reset: gl-netlist
 	cd $(GL_BUILD)/reset && $(GL_SIM) -F $(CURDIR)/dv/gl/reset.f --top tb_gl_reset --seed 1 > sim.log 2>&1; \
 	  status=$$?; tail -3 sim.log; test $$status = 0 && grep -q '^TEST PASSED' sim.log
 
-gl-top: gl-netlist
+# Two-state compiled build of the top-level bench on the netlist. A build
+# that falls back to the slow form would take days on the main path, so it
+# fails instead.
+gl-top-build: gl-netlist
+	rm -rf $(GL_BUILD)/fast
+	mkdir -p $(GL_BUILD)/fast
+	cd $(GL_BUILD)/fast && poppy verilate --binary --timing --threads $(GL_THREADS) -j $(SYN_THREADS) \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --top-module tb_top $(GL_CELLS) $(GL_NET) -F $(CURDIR)/dv/gl/top.f -Mdir obj -o Vtb > build.log 2>&1
+	! grep 'stepped down to a slower program' $(GL_BUILD)/fast/build.log
+
+gl-top: gl-top-build
 	$(PYTHON) dv/gl/run_top.py --test $(GL_TEST) --out $(GL_BUILD)/top/$(GL_TEST) -- \
+	  $(CURDIR)/$(GL_BUILD)/fast/obj/Vtb +verilator+seed+'{seed}' +verilator+rand+reset+2
+
+# The same test in four states, about a quarter slower
+gl-top-four: gl-netlist
+	$(PYTHON) dv/gl/run_top.py --test $(GL_TEST) --out $(GL_BUILD)/top_four/$(GL_TEST) -- \
 	  $(GL_SIM) -F $(CURDIR)/dv/gl/top.f --top tb_top --seed '{seed}'
