@@ -72,7 +72,10 @@ name what misses its target or is not built.
   every handover length works with both loop orders.
 - 1,024-point radix-2² FFT with block floating point in one RAM, power
   averaged over 1 to 256 spectra, peak window of 2M+1 bins, in-band noise
-  density, candidate and verification thresholds in the log2 domain,
+  density, candidate and verification thresholds in the log2 domain, a line
+  test that makes a window stand above guard bins on both sides, so that the
+  edge of a wide noise hump is not taken for a line, a peak that counts only
+  above the noise density, so that a silent input never gives a candidate,
   fractional-bin interpolation on bins with the noise density taken off, a
   frame-relative centre-out sweep with add-mode NCO writes, a four-entry
   exclusion list and a search around a verified line for a stronger one.
@@ -89,8 +92,10 @@ name what misses its target or is not built.
   measurements, events and status on a 64-bit AXI4-Stream through a FIFO that
   admits or drops whole records and counts the drops. A two-beat prefetch
   buffer lets the stream carry one beat per clock.
-- APB4 register file with shadowed configuration and a checked COMMIT, and the
-  C header `include/mbt_regs.h`.
+- APB4 register file with shadowed configuration and a checked COMMIT, which
+  also refuses a CIC pre-shift that would wrap the comb and a lock or FLL
+  dwell too short for the loop in use, and the C header
+  `include/mbt_regs.h`.
 
 The specification is in `doc/` (start at `doc/index.rst`). Ports and registers
 are in `doc/interface.rst`.
