@@ -401,8 +401,10 @@ the lane output, so an 18-bit full-scale value lands on the top of the 24-bit
 lane word. A full-scale ADC tone mixed to near zero gives about half of full
 scale, because the real tone splits into two halves. For example, R = 100
 gives ``cic_shift = 16`` and ``cic_gain = round(2^51 / 10^10) = 225180``.
-A ratio outside 16 to 1000, or a shift larger than the formula, wraps the
-integrators and is not detected.
+A ratio outside 16 to 1000, or a shift larger than the formula, would wrap
+the integrators without a flag, so COMMIT refuses both (checks ``RATIO`` and
+``CIC_SHIFT`` in :doc:`interface`). A smaller shift is legal and only costs
+resolution.
 
 Output stream and timing
 ------------------------
