@@ -123,7 +123,7 @@ are in `doc/interface.rst`.
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
-DRC count) are in `tools/README.rst`. The whole design is about 257,000 cells,
+DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
 past the router's practical size, so each block that `mbt_top` instantiates is
 laid out whole and alone with the same configuration and constraints. None is
 laid out at a reduced size.
@@ -161,13 +161,19 @@ latches, combinational loops and undriven or multiply driven nets. `make
 coverage` reports the line and branch coverage of the RTL per unit and for
 the whole design, and the cover points of the verification plan, from the
 run of `make test` on the same commit (or runs the tests itself).
-`make formal` runs the four proofs of `formal/` and then every proof
-harness's concurrent assertions in the simulator. `make mutants` runs the
-planted-fault table (`dv/mutants/mutants.tsv`, which holds deliberate test
-bugs applied to copies) with the equivalence proofs of the survivors.
+`make formal` checks that the adder proofs list every adder and carry-save
+tree size that the design uses, runs the five proofs of `formal/` and then
+every proof harness's concurrent assertions in the simulator. `make mutants`
+runs the planted-fault table (`dv/mutants/mutants.tsv`, which holds
+deliberate test bugs applied to copies) with the equivalence proofs of the
+survivors, and `make mutants-assert` (outside CI) runs the deliberate faults
+of `dv/mutants/assertion_faults.tsv`, each of which must fire its named
+assertion in the halfband engine.
 
 `make test-long`, `make synth`, `make pnr`, `make equiv` and `make gl` run
-outside CI. The Python model needs NumPy and SciPy at the versions pinned in
+outside CI. `make gl` runs the reset check from unknown register values in
+the simulator's four-state mode, then `main_lock_centre` on the synthesized
+netlist in its compiled two-state mode. The Python model needs NumPy and SciPy at the versions pinned in
 `dv/requirements.txt`. The team's tool commands and versions, and which tool
 runs each step, are in `tools/README.rst`.
 
