@@ -470,6 +470,10 @@ def commit_script(rng):
         **lock_dwell_cases(False),
         "FLL dwell one short": fll_dwell_case(4, -1),
         "FLL dwell one short at shift 0": fll_dwell_case(0, -1),
+        "zero threshold with a zero dwell converges, so both dwells apply": {
+            "TRK_FLL_CONV": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0, FLL_CONV_DWELL=0),
+            "SEQ_PLL": regs.pack("SEQ_PLL", LOCK_DWELL=1),
+        },
     }
     legal_cases = {
         "largest legal step": {
@@ -530,7 +534,7 @@ def commit_script(rng):
         "FLL dwell at its bound": fll_dwell_case(4, 0),
         "FLL dwell at its bound at shift 14": fll_dwell_case(14, 0),
         "convergence off passes both dwells": {
-            "TRK_FLL_CONV": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0, FLL_CONV_DWELL=0),
+            "TRK_FLL_CONV": regs.pack("TRK_FLL_CONV", FLL_CONV_THRESH=0, FLL_CONV_DWELL=1),
             "SEQ_PLL": regs.pack("SEQ_PLL", LOCK_DWELL=1),
         },
     }
