@@ -102,25 +102,30 @@ are in `doc/interface.rst`.
 
 ## Measured results
 
+Figures from the CI run of commit 645ed74, the commit that was synthesized,
+laid out and run at gate level, unless a row says otherwise.
+
 | Target | Measured | Make target |
 |---|---|---|
-| NCO spurs at least 110 dBc below a full-scale tone | worst -123.4 dBc over the phase-word searches at fs/3, fs/5, fs/8 and fs/12 (sine and cosine), typical word -132.4 dBc, worst word through the CIC -115.8 dBc | `make test-frontend` |
+| NCO spurs at least 110 dBc below a full-scale tone | worst -123.4 dBc over the phase-word searches at fs/3, fs/5, fs/8 and fs/12 (sine and cosine), typical word -132.4 dBc, worst word through the CIC -117.4 dBc | `make test-frontend` |
 | Channel-0 power within 0.02 dB of the model over 60 dB | worst 0.0016 dB from -5 to -65 dBFS | `make test-meas` |
 | Channel 35 dB below channel 0 within 0.05 dB and 0.3° | worst 0.0078 dB and 0.028° | `make test-meas` |
 | RMS phase error within 10% of the square root of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz, 200,000 loop samples | RMS ratio at 5 kSPS, second order 0.982, 1.045, 1.051, 1.018; third order 1.000, 0.992, 1.032, 0.974 (35, 40, 50, 60 dB-Hz). At 1 MSPS 200,000 samples cannot decide it (see known issues) | `make test-track` |
-| Same, over longer runs | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047 (35 dB-Hz), 1.075 (40 dB-Hz), 50 and 60 dB-Hz not run | `make test-long` |
+| Same, over longer runs (an earlier commit, not rerun after the timing changes) | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047 (35 dB-Hz), 1.075 (40 dB-Hz), 50 and 60 dB-Hz not run | `make test-long` |
 | Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | no cycle slip, written rate within 0.03% and 0.08% | `make test-track` |
-| 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step: 99 and 100 of 100 in the last two runs; 1 MSPS, 8 spectra per step: 99 and 100 of 100 in the last two runs | `make test-acq`, `make test-long` |
+| 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step, line test on: 100 of 100; 1 MSPS, 8 spectra per step, line test on: 100 of 100 (one run, `acq_long`) | `make test-acq`, `make test-long` |
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 90% of lines and branches in every unit | every unit 95.9% of lines and 96.1% of branches or more; whole design 99.2% of lines and 98.0% of branches | `make coverage` |
-| Cover points of the verification plan | 54 of 55 hit in the full run; the COMMIT-as-first-access point missed by one clock in its own expression, and after its correction it is hit by `reset_first_commit` (see known issues) | `make coverage` |
+| 90% of lines and branches in every unit | every unit 95.9% of lines and 96.4% of branches or more; whole design 99.2% of lines and 98.1% of branches | `make coverage` |
+| Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units in CI: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
-| Proofs | four proofs pass (the joined FIFO-and-stream proof to depth 18), and every harness's concurrent assertions pass in the simulator | `make formal` |
-| 600 MHz at the slow corner, whole design | worst setup slack -103.2 ps, total -2.11 ns, 263,035 cells, 49,250 um2, no latch (miss, see known issues) | `make synth` |
-| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 5.9 ps setup (u_agc, WC) and 3.0 ps hold (u_agc, BC) | `make pnr` |
+| Proofs | five proofs pass (the joined FIFO-and-stream proof to depth 18, and the adders and carry-save trees at all 32 sizes the design uses), and every harness's concurrent assertions pass in the simulator | `make formal` |
+| 600 MHz at the slow corner, whole design | worst setup slack -30.6 ps, total -37.3 ps, 280,475 cells, 52,134 um2, no latch (miss, see known issues) | `make synth` |
+| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.0 ps hold (u_meas, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
+| Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
+| Main path on the synthesized netlist | GL_RESULT | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -185,47 +190,55 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 
 Timing and layout
 
-- The whole design misses 600 MHz at synthesis by -103.2 ps (total -2.11 ns, `make synth`): the holdover divider's trial subtraction (-101.6 ps) and the acquisition sweep plan's side offset (-103.2 ps) lead, after two attempts on each. The netlist timing uses ideal clocks and fan-out wire estimates before any repair, and every unit meets setup and hold at both corners after layout (`make pnr`).
-- Synthesis figures move by tens of picoseconds from run to run after unrelated edits, so the margins of the AGC detector cross product, the C/N0 pair add and the coherent sum's sign register (each met in the last run, missed by up to 37 ps in an earlier one) are not settled.
+- The whole design misses 600 MHz at synthesis by -30.6 ps (total -37.3 ps, `make synth` on commit 645ed74) on the AGC gain update, which forms the error, shifts it, adds the step and picks a limit in one clock; 11 register endpoints stay under the 40 ps margin (AGC gain, compensating FIR pair sum, measurement squarer). This is the best figure after two rounds of fixes (from -103.2 ps and 139 endpoints); the netlist timing uses ideal clocks and fan-out wire estimates before any repair, and every unit meets setup and hold at both corners after layout.
+- Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
-- The layouts are not all of one commit, because the RTL changed during the runs (`tools/README.rst` names each unit's commit); the last timing changes in the tracking, AGC, C/N0, divider and acquisition RTL have not been laid out. The sequencer and the NCO steering were laid out and proved equal again after their last fixes; `make synth` of the whole design has not been rerun since those fixes.
-- Smallest layout margins: setup 5.9 ps (u_agc, WC) and 7.3 ps (u_meas, WC), hold 3.0 ps (u_agc, BC).
-- The main-path test has not run at gate level: `main_lock_centre` takes about two hours on the netlist, so `make gl` runs `main_enable_abort`, which passed.
-- The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros.
+- Smallest layout margins (`make pnr`, commit 645ed74): setup 9.9 ps (u_cn0, WC) and 14.6 ps (u_agc, WC), hold 3.0 ps (u_meas, BC) and 3.7 ps (u_output, BC).
+- Synthesis merges the sign-extension copies of the holdover sums' frequency register into one flop with 32 loads, so the comment in `mbt_holdover_sums.sv` overstates what the copies achieve; layout buffers the fan-out.
+- The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a second, so `make gl` takes well over an hour.
 
 Tests kept as known failures
 
-- `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate.
-- `hump_edge` (`make test-acq`): the edge of a 58 dB-Hz noise hump 10 kHz wide passes verification 113 bins from the beacon, with the model agreeing; the window-to-noise test cannot tell a wide hump's edge from a line.
+- `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
+
+CI
+
+- The CI run of commit 645ed74 (`.ci/run` in a fresh clone with an empty HOME) took 79 minutes, over the half-hour aim, while the layouts and the gate-level run shared the 8 cores; it has not been timed on an idle machine. The top-level tests now run longer because the legal FLL and lock dwells are longer than before, and the adder proofs took about 10% of the top bench's run time off, not the third that was expected.
+- In that run `reg_commit` failed before simulation, because its case list still held the old convergence-off setting (a zero FLL dwell), which the model, following the specification, no longer counts as off. The case list was corrected afterwards and `reg_commit` passed alone on the release RTL; the coverage figures of that run count every other test.
 
 Verification gaps
 
 - Planted fault M30 (the reset value of the acquisition cancel) survives every test and is waived on an argument from the code (`dv/mutants/waivers.tsv`), because an equivalence proof over the sequencer and the acquisition unit together did not close.
 - M25 and M26 are caught by the sequencer's own VERIFY-bound assertion in `seq_verify_bound` before the test reaches its own count of the VERIFY visit, so the test's check alone has not been shown to catch them.
-- The new sequencer and steering assertions (`new_line_not_held_a`, `pll_exit_counts_a`, `clamped_write_stops_a`) run in simulation only, because the proofs leave out the RTL's own assertions.
-- `make test-long` has not rerun the 1 MSPS phase-error runs at 50 and 60 dB-Hz, nor the 200,000,000-sample runs, with the new third-order design.
-- `stat40` and `stat40_1m` check only the hit count, not a bit-exact replay against the model.
-- The outcome of `hump` depends on the acquisition's decision timing: it is a statistical test on one seed.
-- A silent input gives every bin zero and a metric that passes the candidate threshold, so the sweep cycles through rejections instead of reporting no signal.
+- The sequencer and steering assertions (`new_line_not_held_a`, `pll_exit_counts_a`, `clamped_write_stops_a`) run in simulation only, because the proofs leave out the RTL's own assertions.
+- `make test-long` has not rerun the tracking runs (`track_long`) since the timing changes in the loop filter, the coherent sum and the multipliers, so its figures in the table come from an earlier commit; `make test-track` passes on the changed RTL, and `acq_long` was rerun with the line test on.
+- `stat40` and `stat40_1m` replay only their first seed bit for bit against the model; the other 99 seeds check the hit count.
+- `hump_edge` finds the beacon on its suite seed and on 11 of 12 other seeds tried outside the suite; on seed 2 an eligible hump edge beats the beacon in its verification spectra twice, with the model agreeing, because verification takes the largest eligible window in band.
+- The line test's exact threshold edge is checked at the candidate pass only (`line_equal`, `line_above`); the verification pass is covered by the replayed seeds.
 - At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
-- The top-level noise comes from a looped file of 2^20 samples (1.75 ms), so its spectrum is a set of lines 572 Hz apart. The loops and the records see the same few lines near the carrier rather than independent noise, so the top-level rate, phase and `agc_headroom` power checks, whose tolerances assume independent noise, do not really exercise their noise margins.
-- `seq_enable_holdover`, `seq_enable_reacquire`, `seq_drift_beyond` and `seq_low_search` still use a lock dwell of 4 updates, shorter than the holdover specification requires; they check transitions and the ENABLE rules, not the held rate.
-- `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover never ends, so those tests count slips from 1 s after PLL entry.
+- The zero-threshold, zero-dwell FLL setting, for which COMMIT now applies both dwell checks, is not played by a test.
+- `seq_reacq_budget` runs with a legal lock dwell but does not check the held rate; `seq_holdover`, `seq_reacquire` and `seq_pll_holdover` keep the 500 Hz main-path loop, and the other holdover tests use a 1,050 Hz loop.
+- `acq_silent` allows 10% on each window and on the sweep deadline, a margin of the test and not of the specification.
+- `pll3_entry_ramp_hmax` passes narrowly (0.0104 turn against 0.0111), and with `handover_updates` at 65,535 the handover lasts 65,535 updates, so those tests count slips from 1 s after PLL entry.
 - The lock level's wait for the handover end is checked by the sequencer proof and the holdover bench's stand-in sequencer, not by a bench with the real sequencer and loop together.
-- The specification does not say whether a seed clears an interval's owner flag; no test tells the two readings apart.
+- `seed_owned_interval` seeds while a loop owns the NCO, which the unit's ports allow but the real sequencer never does.
 - `dv/holdover` was written together with the unit, so only `dv/holdover_ind` is an independent check of holdover.
-- The shared halfband engine's rate assertions (request overrun, write overrun, read before write) have never been seen to fire, and its write arbitration between two waiting sources is not covered.
+- The decimation bench's arbitration cover points and its check of the write order read the halfband engine's internal signals by name, and the three assertion faults of `dv/mutants/assertion_faults.tsv` run with `make mutants-assert`, outside CI.
+- The adder proofs prove each carry-save tree assuming two step facts that the step task of its width proves, because the trees of 48 bits did not close directly.
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
-- The coverage figures come from a CI run in which `seq_verify_bound` failed at its start, because a merge had dropped the line of the model that writes its expectations, and `cp_first_access_commit` was missed by its own expression. Both were corrected afterwards and checked in runs of those tests alone (the cover point in a coverage run of `reset_first_commit`, hit twice), not in a full `make coverage`.
 
 Design
 
+- The line test cannot see a line whose neighbour M + GAP + 1 to M + GAP + G bins away is within a factor `LINE_RATIO` in power, excluded and held lines included, and at 1 MSPS with the recommended settings a hump-edge window still passes it with a probability of up to 0.22; the acquisition page states both.
+- A seed tick late in its interval leaves chain samples mixed under the acquisition's NCO in the next interval, which still counts; no case was found where this changes a loss or recovery count.
+- The lock-dwell check assumes loops of the design procedure (damping 0.7071); for another loop the host must size the dwell, and a narrow loop at short updates (2.5 Hz third order at 64 us) is refused for every 16-bit dwell.
+- `BIN_FREQ` is not checked against R, H and D, and the order of the lock thresholds, of `GAIN_INIT` and `GAIN_MAX`, and `BW_DB` are not checked; the units use them as written, and a wrong `BIN_FREQ` moves every sweep step and reported frequency.
+- The model's loop design (`dv/model/mbt_model/loop_design.py`) drops a real integrator of very narrow third-order loops ((wn T)^3 below about 1e-9) through a fixed root tolerance; no test uses such a loop.
 - Clearing ENABLE drops the measurement interval in progress, but records of later complete intervals still come in IDLE, because records do not depend on ENABLE.
 - The mixer saturation flag can never be raised, because the sine never reaches full scale, and the CIC comb flag cannot be raised with a legal pre-shift; both flags are kept, and top-level assertions check that neither rises.
-- A CIC pre-shift larger than the host formula gives is accepted by COMMIT, and the comb then wraps without raising its flag.
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
-- `mbt_holdover_tracker.sv` has 640 non-blank lines, a little over the split point, about 90 of them ports and declarations.
-- CI (`.ci/run`) took 47 minutes in a fresh clone on 8 cores, over the half-hour aim. The 44 top-level tests alone take about 15,500 core-seconds with line and branch counters on (the longest, `seq_reacq_search`, 24 minutes), and about a third of the top bench's simulation time goes to the exact-sum assertion of the 221 prefix adders, which stays on.
-- The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are now 60% of the chain's area.
+- `mbt_acq.sv` (664 lines of logic), `mbt_holdover_tracker.sv` (631) and `mbt_cn0_est.sv` (601) are at or over the split point.
+- The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are 60% of the chain's area.
