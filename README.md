@@ -125,7 +125,7 @@ laid out and run at gate level, unless a row says otherwise.
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.0 ps hold (u_meas, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
-| Main path on the synthesized netlist | GL_RESULT | `make gl` |
+| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock over 8.17 million clocks with every check of the top bench and the model (NCO in lock within 10.3 Hz of the carrier, mean +5.4 Hz against 23.3 Hz), about 88 minutes | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -196,7 +196,7 @@ Timing and layout
 - Smallest layout margins (`make pnr`, commit 645ed74): setup 9.9 ps (u_cn0, WC) and 14.6 ps (u_agc, WC), hold 3.0 ps (u_meas, BC) and 3.7 ps (u_output, BC).
 - Synthesis merges the sign-extension copies of the holdover sums' frequency register into one flop with 32 loads, so the comment in `mbt_holdover_sums.sv` overstates what the copies achieve; layout buffers the fan-out.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
-- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a second, so `make gl` takes well over an hour.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a second, so `make gl` took about 88 minutes, over the hour it was meant to stay under.
 
 Tests kept as known failures
 
