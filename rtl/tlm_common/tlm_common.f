@@ -1,0 +1,2 @@
++incdir+../common
+mbt_tlm_pkg.sv
