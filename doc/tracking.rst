@@ -833,7 +833,7 @@ last set of a PLL sum to the new ``lock_metric``       LOCK_METRIC_LATENCY = 32
 last set of a PLL sum to the new ``pll_locked``        LOCK_LATENCY = 33
 last set of an FLL sum to the new ``fll_converged``    FLL_STATUS_LATENCY = 33
 ``set_i.valid`` to ``set_o.valid`` (AGC)               AGC_LATENCY = 115
-``sum_i.valid`` to the new gain (AGC)                  GAIN_LATENCY = 16
+``sum_i.valid`` to the new gain (AGC)                  GAIN_LATENCY = 18
 =====================================================  ==========================
 
 A latency of L means that an input valid in clock n gives an output valid in
@@ -850,13 +850,16 @@ Input                      Minimum spacing of valid clocks     Assertion
 ``mbt_track`` sums         27 clocks (``2^k`` sets for every   ``start_when_idle_a``
                            k in use)
 ``mbt_agc`` set_i          ``AGC_LATENCY`` = 115 clocks        ``set_spacing_a``
-``mbt_agc`` sum_i          ``GAIN_LATENCY`` = 16 clocks        ``sum_spacing_a``
+``mbt_agc`` sum_i          ``GAIN_LATENCY`` = 18 clocks        ``sum_spacing_a``
 =========================  ==================================  ======================
 
 One update occupies the loop filter for 27 clocks, so with sets 2 clocks apart
 k must be at least 4. The AGC detector holds the shift and k of a sum until its
-log2 is done, so a second sum within 16 clocks would be measured with the wrong
-shift. ``mbt_track`` never produces sums that close.
+log2 is done, and the gain update after it takes three clocks (the error, then
+the shifted step beside the room to each limit, then the limited sum). The
+limit tests read the room registered from the gain of the clock before, which
+is exact only while updates are more than one clock apart, so a sum counts as
+in the unit until its gain is in. ``mbt_track`` never produces sums that close.
 
 Assertions
 ----------

@@ -202,33 +202,24 @@ module mbt_agc
     end
   end
 
-  // A sum is in the detector until its power is out
-  logic detect_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      detect_busy_q <= 1'b0;
-    end else if (sum_i.valid) begin
-      detect_busy_q <= 1'b1;
-    end else if (power_valid_q) begin
-      detect_busy_q <= 1'b0;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Gain loop
   // ---------------------------------------------------------------------------
-  // The limit tests compare the step with the room left below each limit, so
-  // that they run beside the add of the step instead of after it. Neither
-  // side overflows LOOP_W bits, so the tests match those on the new gain.
-  // The room is registered from the gain of the clock before, and from the
-  // initial gain in a reset clock. It is one clock late only after a loop
-  // update, and the next update is a sum later.
+  // An update takes three clocks: the error, the shifted step, then the add
+  // and the limit select. The limit tests compare the step with the room left
+  // below each limit, so they run beside the add. Neither side overflows
+  // LOOP_W bits, so the tests match those on the new gain. The room is
+  // registered every clock from the gain, or from the initial gain in a reset
+  // clock. It is one clock late only after a loop update, and the next update
+  // is a sum later.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
   logic        [LOOP_W-1:0] gain_error;
-  logic signed [LOOP_W-1:0] gain_step;
+  logic        [LOOP_W-1:0] error_q;
+  logic                     error_valid_q;
+  logic signed [LOOP_W-1:0] step_q;
+  logic                     step_valid_q;
   logic        [LOOP_W-1:0] gain_next;
   logic        [LOOP_W-1:0] room_low;
   logic        [LOOP_W-1:0] room_high;
@@ -251,13 +242,43 @@ module mbt_agc
       .carry_o(unused_loop_carry[0])
   );
 
-  assign gain_step = $signed(gain_error) >>> (cfg_i.loop_shift + 4'd1);
+  // Error and step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      step_valid_q  <= 1'b0;
+      error_q       <= '0;
+      step_q        <= '0;
+    end else begin
+      error_valid_q <= power_valid_q;
+      step_valid_q  <= error_valid_q;
+      if (power_valid_q) begin
+        error_q <= gain_error;
+      end
+      if (error_valid_q) begin
+        step_q <= $signed(error_q) >>> (cfg_i.loop_shift + 4'd1);
+      end
+    end
+  end
+
+  // A sum is in the unit until its gain update
+  logic detect_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detect_busy_q <= 1'b0;
+    end else if (sum_i.valid) begin
+      detect_busy_q <= 1'b1;
+    end else if (step_valid_q) begin
+      detect_busy_q <= 1'b0;
+    end
+  end
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_next_add (
       .a_i    (LOOP_W'(gain_q)),
-      .b_i    (gain_step),
+      .b_i    (step_q),
       .carry_i(1'b0),
       .sum_o  (gain_next),
       .carry_o(unused_loop_carry[1])
@@ -300,7 +321,7 @@ module mbt_agc
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_low_test (
-      .a_i    (gain_step),
+      .a_i    (step_q),
       .b_i    (~room_low_q),
       .carry_i(1'b1),
       .sum_o  (below_low),
@@ -311,7 +332,7 @@ module mbt_agc
       .WIDTH(LOOP_W)
   ) u_high_test (
       .a_i    (room_high_q),
-      .b_i    (~gain_step),
+      .b_i    (~step_q),
       .carry_i(1'b1),
       .sum_o  (above_high),
       .carry_o(unused_loop_carry[5])
@@ -332,7 +353,7 @@ module mbt_agc
       status_o.gain_limit <= 1'b0;
       if (reset_gain_i) begin
         gain_q <= cfg_i.gain_init;
-      end else if (power_valid_q && !freeze_i) begin
+      end else if (step_valid_q && !freeze_i) begin
         status_o.gain_limit <= limit_low || limit_high;
         gain_q <= limit_low ? GAIN_MIN : limit_high ? cfg_i.gain_max : 16'(gain_next);
       end
@@ -535,12 +556,12 @@ module mbt_agc
   `MBT_ASSERT(sum_spacing_a, sum_i.valid |-> !detect_busy_q, clk_i, rst_ni)
   `MBT_ASSERT(
       gain_limit_flag_a,
-      (power_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
+      (step_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
       clk_i, rst_ni)
   `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
   `MBT_ASSERT(
       room_current_a,
-      power_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
+      step_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
       clk_i, rst_ni)
 
 endmodule
