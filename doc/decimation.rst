@@ -356,8 +356,9 @@ stays in two words and its loop contains full adders but no carry chain. After
 the last product of a sum, the lower 24 bits of the two words are added in
 the third stage and the upper 24 bits with that carry in the fourth, so no
 adder is wider than 24 bits. A sum leaves four clocks after its last product.
-The pair sum ahead of each multiplier is split as well: its lower 8 bits are
-added in the clock that reads the taps and the upper bits in the next.
+The pair sum ahead of each multiplier is split as well: its lower 4 bits are
+added in the clock that reads the taps, bits 4 to 13 in the next and the upper
+bits in the clock after.
 
 The compensating FIR feeds its four products of a clock into one such
 accumulator, so there is no separate sum of four partial results. The
@@ -515,7 +516,7 @@ test-decim``) is where they are checked.
      - Latency (clocks)
      - Output spacing
    * - Compensating FIR
-     - 12
+     - 13
      - one lane every 3 clocks
    * - Halfband 1
      - 14

@@ -21,7 +21,7 @@ RESPONSE_ABS_TOL = 1e-5
 PASSBAND_DB_TOL = 0.001
 
 # Stage latencies (lane 7 in to lane 0 out), output lane spacing, set output
-COMP_LATENCY = 12
+COMP_LATENCY = 13
 COMP_SPACING = 3
 HALFBAND_LATENCY = 14
 HALFBAND_SPACING = 6

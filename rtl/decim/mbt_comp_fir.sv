@@ -23,7 +23,7 @@ module mbt_comp_fir
   localparam int unsigned STEPS = (PAIRS + MACS - 1) / MACS;
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned DEPTH = TAPS + 1;
-  localparam int unsigned TAG_DELAY = 5;
+  localparam int unsigned TAG_DELAY = 6;
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
 
   // Delay line
@@ -97,11 +97,13 @@ module mbt_comp_fir
   end
 
   // Tap reads
-  // Each pair sum is split at bit 4, the lower part added here behind the
-  // tap select and the upper part in the next clock, so neither clock holds
-  // a 24-bit carry.
+  // Each pair sum is added in three pieces on three clocks: bits 0 to 3 here
+  // behind the tap select, bits 4 to 13 on the next clock and the rest on
+  // the clock after, so no clock holds more than a 10-bit carry.
   localparam int unsigned LOW_W = 4;
   localparam int unsigned HIGH_W = DATA_W - LOW_W;
+  localparam int unsigned MID_W = 10;
+  localparam int unsigned TOP_W = HIGH_W - MID_W;
 
   data_t                    tap_a        [MACS];
   data_t                    tap_b        [MACS];
@@ -156,6 +158,43 @@ module mbt_comp_fir
     end
   end
 
+  // Pair sums, middle part
+  logic                        mid_valid_q;
+  logic                        mid_first_q;
+  logic                        mid_last_q;
+  logic        [LOW_W+MID_W:0] mid_low_q   [MACS];
+  logic signed [    TOP_W-1:0] mid_a_top_q [MACS];
+  logic signed [    TOP_W-1:0] mid_b_top_q [MACS];
+  coef_t                       mid_coef_q  [MACS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_valid_q <= 1'b0;
+      mid_first_q <= 1'b0;
+      mid_last_q  <= 1'b0;
+      for (int m = 0; m < MACS; m++) begin
+        mid_low_q[m]   <= '0;
+        mid_a_top_q[m] <= '0;
+        mid_b_top_q[m] <= '0;
+        mid_coef_q[m]  <= '0;
+      end
+    end else begin
+      mid_valid_q <= read_valid_q && !flush_i;
+      mid_first_q <= read_first_q;
+      mid_last_q  <= read_last_q;
+      for (int m = 0; m < MACS; m++) begin
+        mid_low_q[m] <= {
+          (MID_W + 1)'(read_a_high_q[m][MID_W-1:0]) + (MID_W + 1)'(read_b_high_q[m][MID_W-1:0])
+              + (MID_W + 1)'(read_low_q[m][LOW_W]),
+          read_low_q[m][LOW_W-1:0]
+        };
+        mid_a_top_q[m] <= read_a_high_q[m][HIGH_W-1:MID_W];
+        mid_b_top_q[m] <= read_b_high_q[m][HIGH_W-1:MID_W];
+        mid_coef_q[m] <= read_coef_q[m];
+      end
+    end
+  end
+
   // Pair sums, upper part
   logic                   pre_valid_q;
   logic                   pre_first_q;
@@ -173,16 +212,16 @@ module mbt_comp_fir
         pre_coef_q[m] <= '0;
       end
     end else begin
-      pre_valid_q <= read_valid_q && !flush_i;
-      pre_first_q <= read_first_q;
-      pre_last_q  <= read_last_q;
+      pre_valid_q <= mid_valid_q && !flush_i;
+      pre_first_q <= mid_first_q;
+      pre_last_q  <= mid_last_q;
       for (int m = 0; m < MACS; m++) begin
         pre_sum_q[m] <= {
-          (HIGH_W + 1)'(read_a_high_q[m]) + (HIGH_W + 1)'(read_b_high_q[m])
-              + (HIGH_W + 1)'(read_low_q[m][LOW_W]),
-          read_low_q[m][LOW_W-1:0]
+          (TOP_W + 1)'(mid_a_top_q[m]) + (TOP_W + 1)'(mid_b_top_q[m])
+              + (TOP_W + 1)'(mid_low_q[m][LOW_W+MID_W]),
+          mid_low_q[m][LOW_W+MID_W-1:0]
         };
-        pre_coef_q[m] <= read_coef_q[m];
+        pre_coef_q[m] <= mid_coef_q[m];
       end
     end
   end
