@@ -23,7 +23,7 @@ module mbt_meas
   localparam int unsigned SET_SPACING = 64;
   localparam int unsigned LAST_STEP = 35;
   localparam int unsigned LOG2_LATENCY = 6;
-  localparam int unsigned JOB_STAGES = 10;
+  localparam int unsigned JOB_STAGES = 11;
   localparam int unsigned NORM_W = 22;
   localparam int unsigned SQUARE_IN_W = 16;
   localparam int unsigned POWER_W = 32;
@@ -31,7 +31,7 @@ module mbt_meas
 
   // Schedule, in clocks after dump
   localparam int unsigned GAIN_LOG_STEP = 4;
-  localparam int unsigned POWER_STEP = 17;
+  localparam int unsigned POWER_STEP = 18;
   localparam int unsigned DB_STEP = 24;
   localparam int unsigned PHASE_STEP = 34;
 
@@ -248,24 +248,30 @@ module mbt_meas
   end
 
   // Squares through one multiplier, real part first
-  // The square is three 8 x 8 pieces, added on the next clock.
+  // The square is three 8 x 8 pieces. The cross product joins at bit 9, so
+  // the pieces are added in two clocks, bits 9 to 15 first and the upper
+  // half with that carry on the next.
   localparam int unsigned HALF_W = SQUARE_IN_W / 2;
+  localparam int unsigned JOIN_W = SQUARE_IN_W - HALF_W - 1;
 
   // The operand is registered whole for the cross product and again in halves
   // for the two squares, so that no operand bit drives more than one multiplier
   // array. The copies are kept apart in synthesis.
-  (* keep *)logic signed [  SQUARE_IN_W-1:0] square_in_q;
-  (* keep *)logic signed [       HALF_W-1:0] square_top_q;
-  (* keep *)logic        [       HALF_W-1:0] square_bottom_q;
-  logic        [  SQUARE_IN_W-1:0] square_low_q;
-  logic        [  SQUARE_IN_W-1:0] square_high_q;
-  logic signed [    SQUARE_IN_W:0] square_cross_q;
-  logic signed [2*SQUARE_IN_W-1:0] square_qq;
-  logic        [      POWER_W-1:0] square_re_q;
-  logic        [             16:0] power_low_q;
-  logic        [             15:0] power_high_re_q;
-  logic        [             15:0] power_high_im_q;
-  logic        [      POWER_W-1:0] power_q;
+  (* keep *)logic signed [     SQUARE_IN_W-1:0] square_in_q;
+  (* keep *)logic signed [          HALF_W-1:0] square_top_q;
+  (* keep *)logic        [          HALF_W-1:0] square_bottom_q;
+  logic        [     SQUARE_IN_W-1:0] square_low_q;
+  logic        [     SQUARE_IN_W-1:0] square_high_q;
+  logic signed [       SQUARE_IN_W:0] square_cross_q;
+  logic        [       SQUARE_IN_W:0] square_lower_q;
+  logic        [     SQUARE_IN_W-1:0] square_upper_q;
+  logic signed [SQUARE_IN_W-JOIN_W:0] square_join_q;
+  logic signed [   2*SQUARE_IN_W-1:0] square_qq;
+  logic        [         POWER_W-1:0] square_re_q;
+  logic        [                16:0] power_low_q;
+  logic        [                15:0] power_high_re_q;
+  logic        [                15:0] power_high_im_q;
+  logic        [         POWER_W-1:0] power_q;
 
   always_ff @(posedge clk_i) begin
     square_in_q <= job_q[4] ? SQUARE_IN_W'(vector_re_q >>> 6) : SQUARE_IN_W'(vector_im_q >>> 6);
@@ -278,18 +284,25 @@ module mbt_meas
     ) * $signed(
         {1'b0, square_in_q[HALF_W-1:0]}
     );
-    square_qq <= $signed(
-        {square_high_q, square_low_q}
-    ) + ((2 * SQUARE_IN_W)'(square_cross_q) <<< (HALF_W + 1));
-    if (job_q[7]) begin
+    square_lower_q <= {
+      (JOIN_W + 1)'(square_low_q[SQUARE_IN_W-1:HALF_W+1]) + (JOIN_W + 1)'(square_cross_q[JOIN_W-1:0]),
+      square_low_q[HALF_W:0]
+    };
+    square_upper_q <= square_high_q;
+    square_join_q <= square_cross_q[SQUARE_IN_W:JOIN_W];
+    square_qq <= {
+      square_upper_q + SQUARE_IN_W'(square_join_q) + SQUARE_IN_W'(square_lower_q[SQUARE_IN_W]),
+      square_lower_q[SQUARE_IN_W-1:0]
+    };
+    if (job_q[8]) begin
       square_re_q <= square_qq;
     end
-    if (job_q[8]) begin
+    if (job_q[9]) begin
       power_low_q     <= {1'b0, square_re_q[15:0]} + {1'b0, square_qq[15:0]};
       power_high_re_q <= square_re_q[31:16];
       power_high_im_q <= square_qq[31:16];
     end
-    if (job_q[9]) begin
+    if (job_q[10]) begin
       power_q <= {power_high_re_q + power_high_im_q + 16'(power_low_q[16]), power_low_q[15:0]};
     end
   end
