@@ -105,8 +105,10 @@ module mbt_holdover_sums
   // The frequency register is zero between ticks, so the sum adds on every
   // clock. The first tick of an interval loads its frequency through a mux
   // after the adders, which keeps the clear off the carry chains. The
-  // register holds the sign extension too, so no one sign bit fans out over
-  // the upper chunks.
+  // register holds the sign extension too, so each adder bit of the upper
+  // chunks reads its own flop. Synthesis keeps these copies, and the fan-out
+  // of the sign bit moves ahead of them to their 32 D pins, which layout
+  // buffers off the adder path.
   assign addend     = freq_q;
   assign carry_into = {sum_carry_q, 1'b0};
 
