@@ -190,11 +190,12 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 
 Timing and layout
 
-- The whole design misses 600 MHz at synthesis by -30.6 ps (total -37.3 ps, `make synth` on commit 645ed74) on the AGC gain update, which forms the error, shifts it, adds the step and picks a limit in one clock; 11 register endpoints stay under the 40 ps margin (AGC gain, compensating FIR pair sum, measurement squarer). This is the best figure after two rounds of fixes (from -103.2 ps and 139 endpoints); the netlist timing uses ideal clocks and fan-out wire estimates before any repair, and every unit meets setup and hold at both corners after layout.
+- `make synth` on commit bdcfd72 meets 600 MHz with 26.4 ps to spare, but 7 register endpoints stay under the 40 ps margin, in paths that have not changed since commit 645ed74, where they were over 40 ps: the COMMIT check of the register file (APB address to `rd_q` and `mantissa_lead_q`, worst 26.4 ps) and the lower add of the measurement integrate-and-dump from the AGC output (worst 31.1 ps). The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
+- Layout, the equivalence check and the gate-level run have not been repeated since the AGC update, the compensating FIR pair sums and the measurement squarer gained their pipeline stages, so the layout and gate-level figures belong to commit 645ed74.
 - Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
 - Smallest layout margins (`make pnr`, commit 645ed74): setup 9.9 ps (u_cn0, WC) and 14.6 ps (u_agc, WC), hold 3.0 ps (u_meas, BC) and 3.7 ps (u_output, BC).
-- Synthesis merges the sign-extension copies of the holdover sums' frequency register into one flop with 32 loads, so the comment in `mbt_holdover_sums.sv` overstates what the copies achieve; layout buffers the fan-out.
+- Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
 - The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a second, so `make gl` took about 88 minutes, over the hour it was meant to stay under.
 
