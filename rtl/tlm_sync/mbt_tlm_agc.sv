@@ -222,7 +222,7 @@ module mbt_tlm_agc
   // Detector
   // ---------------------------------------------------------------------------
   localparam int unsigned SQUARE_W = 2 * TLM_W;
-  localparam int unsigned POWER_W = SQUARE_W + 1;
+  localparam int unsigned POWER_W = SQUARE_W;
   localparam int unsigned POWER_LOW_W = 17;
   localparam int unsigned CHUNK_W = 24;
   localparam int unsigned ACC_W = 2 * CHUNK_W;
@@ -258,8 +258,7 @@ module mbt_tlm_agc
   );
 
   // The squares are reduced to two words, and the power is resolved in two
-  // chunks. Each square is below 2^30 + 1, so the words are taken modulo
-  // 2^POWER_W.
+  // chunks. The power is at most 2^31, so it is exact modulo 2^32.
   logic [3:0][POWER_W-1:0] power_rows;
   logic [POWER_W-1:0]      power_sum;
   logic [POWER_W-1:0]      power_carry;
@@ -370,7 +369,7 @@ module mbt_tlm_agc
       block_done_q  <= 1'b0;
     end else begin
       high_valid_q <= detect_q[3];
-      block_done_q <= high_valid_q && block_last_q;
+      block_done_q <= high_valid_q && block_last_low_q;
       if (detect_q[3]) begin
         acc_low_q        <= acc_low_next;
         acc_low_carry_q  <= acc_low_carry;
