@@ -28,7 +28,7 @@ module mbt_tlm_band_edge
   localparam int unsigned PHASES = SUMS + 2;
   localparam int unsigned TAP_PHASE_W = $clog2(PHASES);
   localparam int unsigned MAC_DATA_W = 25;
-  localparam int unsigned DIFF_W = 2 * TLM_W + 2;
+  localparam int unsigned DIFF_W = 2 * TLM_W;
   localparam int unsigned CHUNK_W = 24;
   localparam int unsigned ACC_W = 2 * CHUNK_W;
   localparam int unsigned BLOCK_W = 16;
@@ -247,21 +247,23 @@ module mbt_tlm_band_edge
   );
 
   // The minus product enters inverted, and its two missing ones come in as
-  // a constant row.
-  logic [3:0][DIFF_W-1:0] diff_rows;
+  // a constant row. The difference stays below 2^31 in magnitude, so it is
+  // exact modulo 2^32.
+  logic [4:0][DIFF_W-1:0] diff_rows;
   logic [    DIFF_W-1:0]  diff_sum;
   logic [    DIFF_W-1:0]  diff_carry;
   logic [    DIFF_W-1:0]  diff_sum_q;
   logic [    DIFF_W-1:0]  diff_carry_q;
   logic                   diff_valid_q;
 
-  assign diff_rows[0] = DIFF_W'($signed(cross_sum[0])) + DIFF_W'($signed(cross_carry[0]));
-  assign diff_rows[1] = ~DIFF_W'($signed(cross_sum[1]));
-  assign diff_rows[2] = ~DIFF_W'($signed(cross_carry[1]));
-  assign diff_rows[3] = DIFF_W'(2);
+  assign diff_rows[0] = cross_sum[0];
+  assign diff_rows[1] = cross_carry[0];
+  assign diff_rows[2] = ~cross_sum[1];
+  assign diff_rows[3] = ~cross_carry[1];
+  assign diff_rows[4] = DIFF_W'(2);
 
   mbt_carry_save_tree #(
-      .ROWS (4),
+      .ROWS (5),
       .WIDTH(DIFF_W)
   ) u_diff_tree (
       .rows_i (diff_rows),

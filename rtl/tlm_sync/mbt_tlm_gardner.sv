@@ -14,8 +14,8 @@ module mbt_tlm_gardner
   `include "mbt_assert.svh"
 
   localparam int unsigned DIFF_W = TLM_W + 1;
-  localparam int unsigned PRODUCT_W = DIFF_W + TLM_W;
-  localparam int unsigned TOTAL_W = PRODUCT_W + 1;
+  localparam int unsigned TOTAL_W = DIFF_W + TLM_W + 1;
+  localparam int unsigned PRODUCT_W = TOTAL_W;
   localparam int unsigned DROP_W = 10;
   localparam int unsigned ERROR_W = TOTAL_W - DROP_W;
 
@@ -65,26 +65,26 @@ module mbt_tlm_gardner
   logic [PRODUCT_W-1:0] product_carry[2];
 
   mbt_carry_save_mult #(
-      .A_W(DIFF_W),
+      .A_W(DIFF_W + 1),
       .B_W(TLM_W)
   ) u_mult_re (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(diff_valid_q),
-      .a_i     (diff_re_q),
+      .a_i     ((DIFF_W + 1)'(diff_re_q)),
       .b_i     (factor_q.re),
       .sum_o   (product_sum[0]),
       .carry_o (product_carry[0])
   );
 
   mbt_carry_save_mult #(
-      .A_W(DIFF_W),
+      .A_W(DIFF_W + 1),
       .B_W(TLM_W)
   ) u_mult_im (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(diff_valid_q),
-      .a_i     (diff_im_q),
+      .a_i     ((DIFF_W + 1)'(diff_im_q)),
       .b_i     (factor_q.im),
       .sum_o   (product_sum[1]),
       .carry_o (product_carry[1])
@@ -96,8 +96,9 @@ module mbt_tlm_gardner
   logic [TOTAL_W-1:0]      two_sum_q;
   logic [TOTAL_W-1:0]      two_carry_q;
 
-  assign rows = {TOTAL_W'($signed(product_sum[0])), TOTAL_W'($signed(product_carry[0])),
-                 TOTAL_W'($signed(product_sum[1])), TOTAL_W'($signed(product_carry[1]))};
+  // The products are one bit wider than they need, so their words add up
+  // modulo 2^TOTAL_W, which holds the sum of both.
+  assign rows = {product_sum[0], product_carry[0], product_sum[1], product_carry[1]};
 
   mbt_carry_save_tree #(
       .ROWS (4),
