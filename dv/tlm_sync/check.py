@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Compares the bench logs with the formulas of the symbol-synchronization page."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy.signal import lfilter
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from stim import ALPHA, E_TABLE, TARGET, TESTS  # noqa: E402
+
+
+def rhe(value, shift):
+    if shift == 0:
+        return value
+    q = value >> shift
+    r = value - (q << shift)
+    half = 1 << (shift - 1)
+    if r > half or (r == half and (q & 1)):
+        q += 1
+    return q
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value)), not (-top - 1 <= value <= top)
+
+
+def agc_apply(x, gain):
+    gm = E_TABLE[gain & 0xFF]
+    gs = gain >> 8
+    return sat(rhe(int(x) * gm << (gs + 8), 33), 16)
+
+
+def mf_model(x, taps):
+    h = np.array(taps + taps[-2::-1], dtype=float)
+    acc = lfilter(h, [1.0], np.asarray(x, dtype=float))
+    return [sat(rhe(int(v), 17), 16) for v in acc]
+
+
+def be_model(re, im, be_re, be_im, block_log2):
+    sums = [lfilter(np.array(c, float), [1.0], np.asarray(x, float))
+            for c in (be_re, be_im) for x in (re, im)]
+    d = []
+    for n in range(3, len(re), 4):
+        a_re, a_im, b_re, b_im = (sat(rhe(int(s[n]), 17), 16)[0] for s in sums)
+        d.append(a_im * b_re - a_re * b_im)
+    errors = []
+    size = 1 << block_log2
+    for start in range(0, len(d) - size + 1, size):
+        total = sum(d[start:start + size])
+        errors.append(sat(total >> (block_log2 + 8), 24)[0])
+    return errors
+
+
+def farrow(x, mu):
+    v3 = -x[0] + 3 * x[1] - 3 * x[2] + x[3]
+    v2 = 3 * x[0] - 6 * x[1] + 3 * x[2]
+    v1 = -2 * x[0] - 3 * x[1] + 6 * x[2] - x[3]
+    v0 = 6 * x[1]
+    t2 = v2 + ((mu * v3) >> 16)
+    t1 = v1 + ((mu * t2) >> 16)
+    y = v0 + ((mu * t1) >> 16)
+    return sat(rhe(y * 43691, 18), 16)[0]
+
+
+def open_loop_interpolants(mf, step, recip):
+    eta = 0
+    out = []
+    history = [(0, 0)] * 3
+    for sample in mf:
+        history = history[-3:] + [sample]
+        if eta < step:
+            mu = min(65535, ((eta >> 8) * recip) >> 29)
+            re = farrow([h[0] for h in history], mu)
+            im = farrow([h[1] for h in history], mu)
+            out.append((re, im))
+        eta = (eta - step) % 2**32
+    return out
+
+
+def read_rows(path):
+    text = path.read_text().split("\n")
+    return [[int(v) for v in line.split()] for line in text if line.strip()]
+
+
+def compare(name, got, want, failures):
+    if len(got) != len(want):
+        failures.append(f"{name}: {len(got)} values, model {len(want)}")
+    bad = [i for i, (g, w) in enumerate(zip(got, want)) if g != w]
+    if bad:
+        i = bad[0]
+        failures.append(f"{name}: {len(bad)} mismatches, first at {i}: {got[i]} against {want[i]}")
+    print(f"{name}: {min(len(got), len(want))} compared, {len(bad)} mismatches")
+
+
+def check_open_loop(out, settings, failures):
+    inputs = read_rows(out / "input.txt")
+    coefs = read_rows(out / "coefs.txt")
+    mf_taps = [c[0] for c in coefs[:33]]
+    be_re = [c[0] for c in coefs[33:]]
+    be_im = [c[1] for c in coefs[33:]]
+    gain = settings["gain_init"]
+
+    agc = [(agc_apply(r, gain), agc_apply(i, gain)) for r, i in inputs]
+    agc_values = [(a[0][0], a[1][0]) for a in agc]
+    agc_sats = [int(a[0][1] or a[1][1]) for a in agc]
+    got = read_rows(out / "agc_out.txt")
+    compare("AGC output", [tuple(g[:2]) for g in got], agc_values, failures)
+    compare("AGC saturation", [g[2] for g in got], agc_sats, failures)
+    if sum(agc_sats) == 0:
+        failures.append("AGC saturation never exercised")
+
+    re = [a[0] for a in agc_values]
+    im = [a[1] for a in agc_values]
+    mf_re = mf_model(re, mf_taps)
+    mf_im = mf_model(im, mf_taps)
+    mf = [(a[0], b[0]) for a, b in zip(mf_re, mf_im)]
+    got = read_rows(out / "mf_out.txt")
+    compare("matched filter", [tuple(g[:2]) for g in got], mf, failures)
+    compare("matched-filter saturation", [g[2] for g in got],
+            [int(a[1] or b[1]) for a, b in zip(mf_re, mf_im)], failures)
+
+    errors = be_model(re, im, be_re, be_im, settings["be_block_log2"])
+    got = [g[0] for g in read_rows(out / "be_out.txt")]
+    compare("band-edge error", got, errors, failures)
+
+    interp = open_loop_interpolants(mf, settings["step"], settings["step_recip"])
+    got = read_rows(out / "interp_out.txt")
+    compare("interpolants", [tuple(g[1:3]) for g in got], interp, failures)
+    compare("on-time flags", [g[0] for g in got], [1 - (i % 2) for i in range(len(interp))],
+            failures)
+
+
+def check_closed_loop(test, out, settings, failures):
+    spec = TESTS[test]
+    sps = spec["sps"]
+    step = settings["step"]
+    rows = read_rows(out / "interp_out.txt")
+    on_time = np.array([r[1] + 1j * r[2] for r in rows if r[0] == 1])
+    offsets = np.array([r[3] for r in rows if r[0] == 1])
+    symbols = len(on_time)
+    tail = slice(symbols - 500, symbols)
+
+    expected = spec["ppm"] * 1e-6 * step
+    measured = offsets[tail].mean()
+    ppm = measured / step * 1e6
+    print(f"rate offset: {ppm:.1f} ppm over the last 500 symbols, expected {spec['ppm']:.1f}")
+    if abs(measured - expected) > 0.15 * expected:
+        failures.append(f"rate offset {ppm:.1f} ppm, expected {spec['ppm']:.1f} ppm +-15%")
+
+    # QPSK on-time points: the spread of |re| and |im| against their mean
+    points = np.concatenate([np.abs(on_time[tail].real), np.abs(on_time[tail].imag)])
+    evm = points.std() / points.mean()
+    print(f"on-time spread: {20 * np.log10(evm):.1f} dB (limit -20 dB)")
+    if evm > 0.1:
+        failures.append(f"on-time spread {20 * np.log10(evm):.1f} dB above -20 dB")
+
+    # AGC: block power of the matched filter near the target, and the gain
+    # near the value that the input level calls for
+    mf = np.array(read_rows(out / "mf_out.txt"))
+    power = np.log2(np.mean(mf[-2000:, 0].astype(float) ** 2 + mf[-2000:, 1].astype(float) ** 2))
+    print(f"matched-filter power: {power:.3f} log2, target {TARGET / 256:.3f}")
+    if abs(power - TARGET / 256) > 0.25:
+        failures.append(f"matched-filter power {power:.3f}, target {TARGET / 256:.3f} +-0.25")
+    inputs = np.array(read_rows(out / "input.txt"), dtype=float)
+    coefs = read_rows(out / "coefs.txt")
+    taps = np.array([c[0] for c in coefs[:33]] + [c[0] for c in coefs[:32]][::-1], float) / 2**17
+    unity = [lfilter(taps, [1.0], inputs[:, k] / 256) for k in (0, 1)]
+    p0 = np.log2(np.mean(unity[0][-4000:] ** 2 + unity[1][-4000:] ** 2))
+    want_gain = (TARGET / 256 - p0) / 2
+    summary = dict(line.split() for line in (out / "summary.txt").read_text().splitlines())
+    gain = int(summary["gain"]) / 256
+    print(f"AGC gain: {gain:.3f}, model {want_gain:.3f}")
+    if abs(gain - want_gain) > 0.125:
+        failures.append(f"AGC gain {gain:.3f}, model {want_gain:.3f} +-0.125")
+    late_slips = int(summary["slips"])
+    print(f"slip pulses: {late_slips}, symbols {symbols}, samples {len(mf)} at {sps} sps")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    out = Path(args.out)
+    settings = json.loads((out / "settings.json").read_text())
+    failures = []
+    if TESTS[args.test]["closed"]:
+        check_closed_loop(args.test, out, settings, failures)
+    else:
+        check_open_loop(out, settings, failures)
+    for failure in failures:
+        print("FAIL", failure)
+    if failures:
+        sys.exit(1)
+    print(f"{args.test}: pass, roll-off {ALPHA}")
+
+
+if __name__ == "__main__":
+    main()
