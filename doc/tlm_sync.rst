@@ -109,10 +109,11 @@ sample x[n] it gives, per component,
 
 with one output per input (no decimation). The sum is exact (48-bit
 accumulator). ``sat_o`` pulses with ``sample_o.valid`` when either component
-was limited. ``clear_i`` empties the history.
+was limited. ``clear_i`` empties the history, and an output already in
+progress still leaves.
 
 The history sits in a 128-word one-port RAM, one 32-bit word per complex
-sample. An input sample is written in the clock after it arrives, and then 66
+sample. An input sample is written in the clock it arrives, and then 66
 reads fetch the pairs x[n - k] and x[n - 64 + k] for k = 0 to 32 (for k = 32
 the second word is replaced by zero). The pair is added per component into a
 17-bit value and multiplied by h[k]. One multiply-accumulate unit (the
@@ -486,16 +487,20 @@ Latency
 =====================================================  =======================
 Path                                                   Clocks
 =====================================================  =======================
-``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 10
-``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 75
-last sample of a block to ``error_o.valid``            BE_LATENCY = 150
-last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 14
-``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 22
-``sample_i.valid`` to the new v in force               LOOP_LATENCY = 60
+``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 9
+``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 76
+last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 17
+``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 20
+last input of a block to ``error_o.valid``             BE_LATENCY = 208 + writes
 =====================================================  =======================
 
 A latency of L means that an input valid in clock n gives an output valid in
-clock n + L, and every path has a fixed latency. An on-time interpolant found
+clock n + L. The band-edge path is the one exception to a fixed latency,
+because each input sample written while a band-edge output is computed delays
+it by a clock. With inputs 76 clocks apart it is 211 clocks. The unit testbench
+(``python3 dv/run.py tlm_sync``) measures these figures. The loop output of a timing
+update is in force before the next input sample, which the assertion
+``timing_update_in_time_a`` checks at the 76-clock spacing. An on-time interpolant found
 at timing input n stands for the instant n - 2 + mu, so from the AGC input to
 the on-time instant there are 32 samples of matched-filter delay and 2 - mu
 samples of interpolator delay, and the value leaves AGC_LATENCY + MF_LATENCY +
