@@ -293,9 +293,8 @@ component:
 
 The three Horner products use one multiplier per component in turn, and the
 last step divides by 6 (43691 = round(2^18 / 6)). Y fits 22 bits, so only y
-can saturate, and a saturated interpolant pulses ``sat_o``. The error of the
-interpolation itself at 4 sps is near -51 dB, and the fixed-point steps add
-about half an LSB.
+can saturate, and a saturated interpolant pulses ``sat_o``. The fixed-point
+steps add at most about half an LSB to the cubic interpolation.
 
 Interpolants alternate between on-time and mid-symbol, starting with an
 on-time one after a clear. ``interp_o`` carries each for one clock with
@@ -371,8 +370,7 @@ The integrator limit sits a little above the largest tracked offset of 200 ppm,
 so the flag shows an offset at the edge of the range before the limit is hit.
 The proportional path is limited only far outside it. A limit on the whole
 output at the tracked offset would clip the Gardner noise on one side only,
-and the clipped part would walk the timing by a quarter symbol in a few hundred
-symbols at 4 dB Eb/N0. With the split limits the integrator holds the offset
+and at low Eb/N0 the clipped part would walk the timing off by whole symbols. With the split limits the integrator holds the offset
 and the proportional path keeps its zero-mean noise.
 
 Loop design
