@@ -73,6 +73,8 @@ TESTS = {
     "open_loop_8sps": {"sps": 8, "closed": False, "samples": 700},
     "pullin_4sps": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21},
     "pullin_8sps": {"sps": 8, "closed": True, "symbols": 2000, "ppm": 100.0, "level": 2.0**19},
+    "pullin_4sps_wide": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21,
+                         "bn_ts": 0.01},
 }
 
 ALPHA = 0.35
@@ -124,7 +126,7 @@ def settings_for(test, seed):
         im = np.clip(np.round(x.imag), -2**23, 2**23 - 1).astype(np.int64)
         p_on = 2.0 ** (TARGET / 256) / (1 - ALPHA / 4)
         kd = 1.07 * p_on / 1024
-        kp, ki = loop_gains(0.002, 0.707, kd, step)
+        kp, ki = loop_gains(spec.get("bn_ts", 0.002), 0.707, kd, step)
         kp_word, _, _ = pi_coefficient(kp)
         ki_word, _, _ = pi_coefficient(ki)
         run, hold, gain_init = 1, 0, 0
