@@ -1,12 +1,16 @@
-// Folded compensating FIR, decimating by 2, shared by the eight lanes. A full
-// input instant shifts into a register delay line when its lane 7 arrives,
-// and every second instant starts one pass of 8 lanes x 3 steps in which four
-// multipliers each take one symmetric tap pair into a common accumulator. The
+// Folded compensating FIR, decimating by 2, shared by all lanes. A full input
+// instant shifts into a register delay line when its last lane arrives, and
+// every second instant starts one pass over the lanes, 3 steps each, in which
+// four multipliers each take one symmetric tap pair into a common accumulator
+// (one multiplier and 10 steps in the demodulator). The
 // delay line has one spare entry so a pass can read on while the next instant
 // shifts in.
 module mbt_comp_fir
   import mbt_pkg::*;
-(
+#(
+    parameter int unsigned LANE_COUNT  = LANES,
+    parameter int unsigned MULTIPLIERS = 4
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         flush_i,
@@ -19,19 +23,21 @@ module mbt_comp_fir
 
   localparam int unsigned TAPS = mbt_decim_coefs::COMP_TAPS;
   localparam int unsigned PAIRS = TAPS / 2;
-  localparam int unsigned MACS = 4;
+  localparam int unsigned MACS = MULTIPLIERS;
   localparam int unsigned STEPS = (PAIRS + MACS - 1) / MACS;
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned DEPTH = TAPS + 1;
   localparam int unsigned TAG_DELAY = 5;
-  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
+  localparam int unsigned COUNT_W = (LANE_COUNT > 2) ? $clog2(LANE_COUNT) : 1;
+  localparam logic [COUNT_W-1:0] LAST_LANE = COUNT_W'(LANE_COUNT - 1);
 
   // Delay line
-  logic                         complete;
-  data_t [DEPTH-1:0][LANES-1:0] delay_q;
+  logic                              complete;
+  data_t [DEPTH-1:0][LANE_COUNT-1:0] delay_q;
 
   mbt_lane_delay #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LANE_COUNT(LANE_COUNT)
   ) u_delay (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -42,13 +48,13 @@ module mbt_comp_fir
   );
 
   // Pass control
-  logic              phase_q;
-  logic              busy_q;
-  logic              offset_q;
-  logic [LANE_W-1:0] pass_lane_q;
-  logic [STEP_W-1:0] step_q;
-  logic              start;
-  logic              pass_end;
+  logic               phase_q;
+  logic               busy_q;
+  logic               offset_q;
+  logic [COUNT_W-1:0] pass_lane_q;
+  logic [ STEP_W-1:0] step_q;
+  logic               start;
+  logic               pass_end;
 
   assign start = complete && phase_q;
   assign pass_end = busy_q && (pass_lane_q == LAST_LANE) && (step_q == STEP_W'(STEPS - 1));
@@ -144,7 +150,7 @@ module mbt_comp_fir
       end
     end else begin
       read_valid_q <= busy_q && !flush_i;
-      read_lane_q  <= pass_lane_q;
+      read_lane_q  <= LANE_W'(pass_lane_q);
       read_first_q <= (step_q == '0);
       read_last_q  <= (step_q == STEP_W'(STEPS - 1));
       for (int m = 0; m < MACS; m++) begin

@@ -1,11 +1,13 @@
-// Halfband 1, decimating by 2 and shared by the eight lanes. A full input
-// instant shifts into a register delay line when its lane 7 arrives, and
-// every second instant starts one pass of 8 lanes x 6 steps: five folded tap
+// Halfband 1, decimating by 2 and shared by all lanes. A full input instant
+// shifts into a register delay line when its last lane arrives, and every
+// second instant starts one pass over the lanes, 6 steps each: five folded tap
 // pairs and the centre tap into one multiplier. The delay line has one spare
 // entry so a pass can read on while the next instant shifts in.
 module mbt_halfband
   import mbt_pkg::*;
-(
+#(
+    parameter int unsigned LANE_COUNT = LANES
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         flush_i,
@@ -23,15 +25,17 @@ module mbt_halfband
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned DEPTH = TAPS + 1;
   localparam int unsigned TAG_DELAY = 5;
-  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
+  localparam int unsigned COUNT_W = (LANE_COUNT > 2) ? $clog2(LANE_COUNT) : 1;
+  localparam logic [COUNT_W-1:0] LAST_LANE = COUNT_W'(LANE_COUNT - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
 
   // Delay line
-  logic                         complete;
-  data_t [DEPTH-1:0][LANES-1:0] delay_q;
+  logic                              complete;
+  data_t [DEPTH-1:0][LANE_COUNT-1:0] delay_q;
 
   mbt_lane_delay #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LANE_COUNT(LANE_COUNT)
   ) u_delay (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -42,13 +46,13 @@ module mbt_halfband
   );
 
   // Pass control
-  logic              phase_q;
-  logic              busy_q;
-  logic              offset_q;
-  logic [LANE_W-1:0] pass_lane_q;
-  logic [STEP_W-1:0] step_q;
-  logic              start;
-  logic              pass_end;
+  logic               phase_q;
+  logic               busy_q;
+  logic               offset_q;
+  logic [COUNT_W-1:0] pass_lane_q;
+  logic [ STEP_W-1:0] step_q;
+  logic               start;
+  logic               pass_end;
 
   assign start = complete && phase_q;
   assign pass_end = busy_q && (pass_lane_q == LAST_LANE) && (step_q == LAST_STEP);
@@ -140,7 +144,7 @@ module mbt_halfband
       read_coef_q   <= '0;
     end else begin
       read_valid_q  <= busy_q && !flush_i;
-      read_lane_q   <= pass_lane_q;
+      read_lane_q   <= LANE_W'(pass_lane_q);
       read_first_q  <= (step_q == '0);
       read_last_q   <= (step_q == LAST_STEP);
       read_low_q    <= (LOW_W + 1)'(tap_a[LOW_W-1:0]) + (LOW_W + 1)'(tap_b[LOW_W-1:0]);

@@ -1,15 +1,16 @@
 // Shared engine for halfbands 2 to 6 with one multiplier. The lane history of
 // every stage sits in two one-port RAM banks as circular buffers, one word
 // per channel and input instant holding its in-phase and quadrature samples.
-// A pass serves one output instant of one stage, 8 lanes x 6 steps, and the
+// A pass serves one output instant of one stage, 6 steps per lane, and the
 // lowest waiting stage goes first. The reads of an in-phase lane fetch the
 // quadrature lane's taps too, so both banks are free for writes while the
 // quadrature lane is computed.
 module mbt_halfband_engine
   import mbt_pkg::*;
 #(
-    parameter  int unsigned STAGES  = 5,
-    localparam int unsigned STAGE_W = (STAGES > 1) ? $clog2(STAGES) : 1
+    parameter  int unsigned STAGES        = 5,
+    parameter  int unsigned CHANNEL_COUNT = CHANNELS,
+    localparam int unsigned STAGE_W       = (STAGES > 1) ? $clog2(STAGES) : 1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -28,7 +29,9 @@ module mbt_halfband_engine
   localparam int unsigned STEPS = PAIRS + 1;
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
-  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
+  localparam int unsigned LANE_COUNT = 2 * CHANNEL_COUNT;
+  localparam int unsigned COUNT_W = (LANE_COUNT > 2) ? $clog2(LANE_COUNT) : 1;
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANE_COUNT - 1);
   localparam int unsigned TAG_DELAY = 7;
 
   // Instants are counted modulo 32 per stage. An odd instant n = 2m + 1
@@ -39,8 +42,8 @@ module mbt_halfband_engine
   localparam int unsigned FILL_W = 4;
   localparam int unsigned ODD_SLOT_W = 3;
   localparam int unsigned EVEN_SLOT_W = 2;
-  localparam int unsigned ODD_WORDS = STAGES * CHANNELS << ODD_SLOT_W;
-  localparam int unsigned EVEN_WORDS = STAGES * CHANNELS << EVEN_SLOT_W;
+  localparam int unsigned ODD_WORDS = STAGES * CHANNEL_COUNT << ODD_SLOT_W;
+  localparam int unsigned EVEN_WORDS = STAGES * CHANNEL_COUNT << EVEN_SLOT_W;
   localparam int unsigned RAM_DEPTH = 1 << $clog2(ODD_WORDS + EVEN_WORDS);
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned WORD_W = 2 * DATA_W;
@@ -76,10 +79,18 @@ module mbt_halfband_engine
                                        instant_t instant);
     location_t location;
     location.bank = instant[1];
-    if (instant[0]) begin
-      location.addr = addr_t'({stage, channel, instant[INSTANT_W-1:2]});
+    if (CHANNEL_COUNT == 1) begin
+      if (instant[0]) begin
+        location.addr = addr_t'({stage, instant[INSTANT_W-1:2]});
+      end else begin
+        location.addr = addr_t'(ODD_WORDS) + addr_t'({stage, instant[EVEN_SLOT_W+1:2]});
+      end
     end else begin
-      location.addr = addr_t'(ODD_WORDS) + addr_t'({stage, channel, instant[EVEN_SLOT_W+1:2]});
+      if (instant[0]) begin
+        location.addr = addr_t'({stage, channel, instant[INSTANT_W-1:2]});
+      end else begin
+        location.addr = addr_t'(ODD_WORDS) + addr_t'({stage, channel, instant[EVEN_SLOT_W+1:2]});
+      end
     end
     return location;
   endfunction
@@ -102,7 +113,7 @@ module mbt_halfband_engine
   // The flush is kept off the paths from a lane to the RAM address. A lane,
   // request or write in the clock of a flush may reach the RAM, but the flush
   // clears every register it would leave behind.
-  lane_sample_t               stage_in       [STAGES];
+  lane_sample_t               stage_in          [STAGES];
   lane_sample_t               feedback;
   logic         [STAGE_W-1:0] feedback_stage;
   logic         [ STAGES-1:0] feedback_target_q;
@@ -123,16 +134,16 @@ module mbt_halfband_engine
   end
 
   // Instant counters and requests
-  instant_t              instant_q    [STAGES];
-  fill_t                 fill_q       [STAGES];
-  logic     [LANE_W-1:0] expected_q   [STAGES];
-  logic     [STAGES-1:0] waiting_q;
-  output_t               wait_index_q [STAGES];
-  fill_t                 wait_fill_q  [STAGES];
-  logic     [STAGES-1:0] arrival;
-  logic     [STAGES-1:0] request;
-  output_t               request_index[STAGES];
-  fill_t                 request_fill [STAGES];
+  instant_t               instant_q    [STAGES];
+  fill_t                  fill_q       [STAGES];
+  logic     [COUNT_W-1:0] expected_q   [STAGES];
+  logic     [ STAGES-1:0] waiting_q;
+  output_t                wait_index_q [STAGES];
+  fill_t                  wait_fill_q  [STAGES];
+  logic     [ STAGES-1:0] arrival;
+  logic     [ STAGES-1:0] request;
+  output_t                request_index[STAGES];
+  fill_t                  request_fill [STAGES];
 
   // A request is seen in the clock of the lane 7 that completes the instant,
   // and is held until the engine grants it.
@@ -146,6 +157,11 @@ module mbt_halfband_engine
   end
 
   // Arbiter, lowest stage first
+  // With one channel the newest word of a stage completes in the clock of
+  // its request, and the first read of the pass wants it. We hold every
+  // grant while a word arrives or waits for its bank, so the pass reads it
+  // from the RAM.
+  logic                  grant_hold;
   logic                  busy_q;
   logic                  grant_valid;
   logic    [STAGE_W-1:0] grant_stage;
@@ -159,7 +175,7 @@ module mbt_halfband_engine
     grant_index = '0;
     grant_fill  = '0;
     grant       = '0;
-    if (!busy_q) begin
+    if (!busy_q && !grant_hold) begin
       for (int s = STAGES - 1; s >= 0; s--) begin
         if (request[s]) begin
           grant_valid = 1'b1;
@@ -193,7 +209,7 @@ module mbt_halfband_engine
     end else begin
       for (int s = 0; s < STAGES; s++) begin
         if (stage_in[s].valid) begin
-          expected_q[s] <= stage_in[s].lane + 1'b1;
+          expected_q[s] <= COUNT_W'(stage_in[s].lane) + 1'b1;
           if (stage_in[s].lane == LAST_LANE) begin
             instant_q[s] <= instant_q[s] + 1'b1;
           end
@@ -332,6 +348,20 @@ module mbt_halfband_engine
   assign source_stage[0] = '0;
   assign source_lane[1]  = feedback;
   assign source_stage[1] = feedback_stage + 1'b1;
+
+  if (CHANNEL_COUNT == 1) begin : g_grant_hold
+    logic [SOURCES-1:0] word_arriving;
+
+    for (genvar k = 0; k < SOURCES; k++) begin : g_source
+      assign word_arriving[k] = source_lane[k].valid && source_lane[k].lane[0];
+    end
+
+    assign grant_hold = |pending_q || |word_arriving;
+
+    `MBT_ASSERT(hb_grant_after_write_a, grant_valid |-> pending_q == '0, clk_i, rst_ni)
+  end else begin : g_no_grant_hold
+    assign grant_hold = 1'b0;
+  end
 
   always_comb begin
     for (int k = 0; k < SOURCES; k++) begin
@@ -684,8 +714,8 @@ module mbt_halfband_engine
   end
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage_checks
-    `MBT_ASSERT(hb_lane_order_a, stage_in[s].valid |-> (stage_in[s].lane == expected_q[s]), clk_i,
-                rst_ni)
+    `MBT_ASSERT(hb_lane_order_a, stage_in[s].valid |-> (stage_in[s].lane == LANE_W'(expected_q[s])),
+                clk_i, rst_ni)
     `MBT_ASSERT(hb_request_overrun_a,
                 arrival[s] |-> !(waiting_q[s] || (busy_q && (pass_q.stage == STAGE_W'(s)))), clk_i,
                 rst_ni)

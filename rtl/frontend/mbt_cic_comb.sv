@@ -1,23 +1,24 @@
 // Shared CIC comb engine, gain correction and output rounding for all lanes.
-// A start from the integrators issues lanes 0 to 7 on eight consecutive
-// clocks. Each job walks five pruned combs, each split at bit 48 into a low
+// A start from the integrators issues the lanes in order on consecutive
+// clocks (eight in the receiver, two in the demodulator). Each job walks five pruned combs, each split at bit 48 into a low
 // and a high chunk one clock apart, with the comb delays held per lane in
 // registers. The result is rounded to 24 bits, multiplied by the host gain
 // and rounded again.
 module mbt_cic_comb
   import mbt_pkg::*;
 #(
-    parameter int unsigned FLUSH_SPAN = 24
+    parameter int unsigned FLUSH_SPAN = 24,
+    parameter int unsigned LANE_COUNT = LANES
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            flush_i,
-    input  logic                            start_i,
-    input  logic         [ LANES-1:0][33:0] value_i,
-    input  logic         [GAIN_W-1:0]       gain_i,
-    output lane_sample_t                    lane_o,
-    output logic                            sat_comb_o,
-    output logic                            sat_gain_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic                                start_i,
+    input  logic         [LANE_COUNT-1:0][33:0] value_i,
+    input  logic         [    GAIN_W-1:0]       gain_i,
+    output lane_sample_t                        lane_o,
+    output logic                                sat_comb_o,
+    output logic                                sat_gain_o
 );
 
   `include "mbt_assert.svh"
@@ -29,6 +30,7 @@ module mbt_cic_comb
   localparam int unsigned GAIN_FRAC = GAIN_W - 1;
   localparam int unsigned DEPTH = 13;
   localparam int unsigned SPAN_W = $clog2(FLUSH_SPAN + 1);
+  localparam int unsigned COUNT_W = (LANE_COUNT > 2) ? $clog2(LANE_COUNT) : 1;
 
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [HIGH_W-1:0] high_t;
@@ -68,7 +70,7 @@ module mbt_cic_comb
         busy_q      <= 1'b1;
         next_lane_q <= lane_t'(1);
       end else if (busy_q) begin
-        busy_q      <= next_lane_q != lane_t'(LANES - 1);
+        busy_q      <= next_lane_q != lane_t'(LANE_COUNT - 1);
         next_lane_q <= next_lane_q + 1'b1;
       end
     end
@@ -104,12 +106,12 @@ module mbt_cic_comb
   logic  [6:0] low_10_in;
   high_t       high_6_q;
 
-  logic  [9:0] delay_lo_6_q  [LANES];
-  logic  [8:0] delay_lo_7_q  [LANES];
-  logic  [7:0] delay_lo_8_q  [LANES];
-  logic  [6:0] delay_lo_9_q  [LANES];
-  logic  [6:0] delay_lo_10_q [LANES];
-  high_t       delay_hi_q    [    5] [LANES];
+  logic  [9:0] delay_lo_6_q  [LANE_COUNT];
+  logic  [8:0] delay_lo_7_q  [LANE_COUNT];
+  logic  [7:0] delay_lo_8_q  [LANE_COUNT];
+  logic  [6:0] delay_lo_9_q  [LANE_COUNT];
+  logic  [6:0] delay_lo_10_q [LANE_COUNT];
+  high_t       delay_hi_q    [         5] [LANE_COUNT];
 
   logic  [9:0] diff_6;
   logic  [8:0] diff_7;
@@ -124,11 +126,11 @@ module mbt_cic_comb
   logic  [6:0] low_10_q;
   logic  [6:0] low_10_late_q;
   logic  [4:0] borrow_q;
-  high_t       high_q        [    5];
-  high_t       high_in       [    5];
-  high_t       high_diff     [    5];
+  high_t       high_q        [         5];
+  high_t       high_in       [         5];
+  high_t       high_diff     [         5];
 
-  assign low_6_in  = value_i[issue.lane][13:4];
+  assign low_6_in  = value_i[COUNT_W'(issue.lane)][13:4];
   assign low_7_in  = low_6_q;
   assign low_8_in  = low_7_q;
   assign low_9_in  = low_8_q;
@@ -136,18 +138,18 @@ module mbt_cic_comb
 
   // The next comb drops the LSB of combs 6 to 8, so only its borrow is formed
   logic [2:0] drop_borrow;
-  assign drop_borrow[0] = ~low_6_in[0] & delay_lo_6_q[issue.lane][0];
-  assign drop_borrow[1] = ~low_7_in[0] & delay_lo_7_q[job_q[1].lane][0];
-  assign drop_borrow[2] = ~low_8_in[0] & delay_lo_8_q[job_q[2].lane][0];
+  assign drop_borrow[0] = ~low_6_in[0] & delay_lo_6_q[COUNT_W'(issue.lane)][0];
+  assign drop_borrow[1] = ~low_7_in[0] & delay_lo_7_q[COUNT_W'(job_q[1].lane)][0];
+  assign drop_borrow[2] = ~low_8_in[0] & delay_lo_8_q[COUNT_W'(job_q[2].lane)][0];
 
-  assign diff_6 = {1'b0, low_6_in[9:1]} - {1'b0, delay_lo_6_q[issue.lane][9:1]}
+  assign diff_6 = {1'b0, low_6_in[9:1]} - {1'b0, delay_lo_6_q[COUNT_W'(issue.lane)][9:1]}
       - 10'(drop_borrow[0]);
-  assign diff_7 = {1'b0, low_7_in[8:1]} - {1'b0, delay_lo_7_q[job_q[1].lane][8:1]}
+  assign diff_7 = {1'b0, low_7_in[8:1]} - {1'b0, delay_lo_7_q[COUNT_W'(job_q[1].lane)][8:1]}
       - 9'(drop_borrow[1]);
-  assign diff_8 = {1'b0, low_8_in[7:1]} - {1'b0, delay_lo_8_q[job_q[2].lane][7:1]}
+  assign diff_8 = {1'b0, low_8_in[7:1]} - {1'b0, delay_lo_8_q[COUNT_W'(job_q[2].lane)][7:1]}
       - 8'(drop_borrow[2]);
-  assign diff_9 = {1'b0, low_9_in} - {1'b0, delay_lo_9_q[job_q[3].lane]};
-  assign diff_10 = {1'b0, low_10_in} - {1'b0, delay_lo_10_q[job_q[4].lane]};
+  assign diff_9 = {1'b0, low_9_in} - {1'b0, delay_lo_9_q[COUNT_W'(job_q[3].lane)]};
+  assign diff_10 = {1'b0, low_10_in} - {1'b0, delay_lo_10_q[COUNT_W'(job_q[4].lane)]};
 
   always_comb begin
     high_in[0] = high_6_q;
@@ -167,9 +169,9 @@ module mbt_cic_comb
       high_6_q <= '0;
       for (int n = 0; n < 5; n++) delay_hi_read_q[n] <= '0;
     end else begin
-      high_6_q          <= value_i[issue.lane][33:14];
-      delay_hi_read_q[0] <= delay_hi_q[0][issue.lane];
-      for (int n = 1; n < 5; n++) delay_hi_read_q[n] <= delay_hi_q[n][job_q[n].lane];
+      high_6_q           <= value_i[COUNT_W'(issue.lane)][33:14];
+      delay_hi_read_q[0] <= delay_hi_q[0][COUNT_W'(issue.lane)];
+      for (int n = 1; n < 5; n++) delay_hi_read_q[n] <= delay_hi_q[n][COUNT_W'(job_q[n].lane)];
     end
   end
 
@@ -187,13 +189,14 @@ module mbt_cic_comb
     );
 
     if (n == 0) begin : g_input_check
-      `MBT_ASSERT(input_read_current_a, job_q[1].valid |-> high_6_q == value_i[job_q[1].lane][33:14],
-                  clk_i, rst_ni)
+      `MBT_ASSERT(input_read_current_a,
+                  job_q[1].valid |-> high_6_q == value_i[COUNT_W'(job_q[1].lane)][33:14], clk_i,
+                  rst_ni)
     end
 
     `MBT_ASSERT(delay_read_current_a,
-                job_q[n+1].valid |-> delay_hi_read_q[n] == delay_hi_q[n][job_q[n+1].lane], clk_i,
-                rst_ni)
+                job_q[n+1].valid |-> delay_hi_read_q[n] == delay_hi_q[n][COUNT_W'(job_q[n+1].lane)],
+                clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +224,7 @@ module mbt_cic_comb
   // Comb delays, cleared by a flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < LANE_COUNT; l++) begin
         delay_lo_6_q[l]  <= '0;
         delay_lo_7_q[l]  <= '0;
         delay_lo_8_q[l]  <= '0;
@@ -230,7 +233,7 @@ module mbt_cic_comb
         for (int n = 0; n < 5; n++) delay_hi_q[n][l] <= '0;
       end
     end else if (flush_i) begin
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < LANE_COUNT; l++) begin
         delay_lo_6_q[l]  <= '0;
         delay_lo_7_q[l]  <= '0;
         delay_lo_8_q[l]  <= '0;
@@ -239,13 +242,13 @@ module mbt_cic_comb
         for (int n = 0; n < 5; n++) delay_hi_q[n][l] <= '0;
       end
     end else begin
-      if (issue.valid) delay_lo_6_q[issue.lane] <= low_6_in;
-      if (job_q[1].valid) delay_lo_7_q[job_q[1].lane] <= low_7_in;
-      if (job_q[2].valid) delay_lo_8_q[job_q[2].lane] <= low_8_in;
-      if (job_q[3].valid) delay_lo_9_q[job_q[3].lane] <= low_9_in;
-      if (job_q[4].valid) delay_lo_10_q[job_q[4].lane] <= low_10_in;
+      if (issue.valid) delay_lo_6_q[COUNT_W'(issue.lane)] <= low_6_in;
+      if (job_q[1].valid) delay_lo_7_q[COUNT_W'(job_q[1].lane)] <= low_7_in;
+      if (job_q[2].valid) delay_lo_8_q[COUNT_W'(job_q[2].lane)] <= low_8_in;
+      if (job_q[3].valid) delay_lo_9_q[COUNT_W'(job_q[3].lane)] <= low_9_in;
+      if (job_q[4].valid) delay_lo_10_q[COUNT_W'(job_q[4].lane)] <= low_10_in;
       for (int n = 0; n < 5; n++) begin
-        if (job_q[n+1].valid) delay_hi_q[n][job_q[n+1].lane] <= high_in[n];
+        if (job_q[n+1].valid) delay_hi_q[n][COUNT_W'(job_q[n+1].lane)] <= high_in[n];
       end
     end
   end
