@@ -1,1 +1,2 @@
 mbt_tlm_frontend.sv
+mbt_tlm_decim.sv
