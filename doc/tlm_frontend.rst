@@ -255,7 +255,8 @@ R = 1000, H = 6            4.69 kHz   1,146,194.5     1.91 ms
 =========================  =========  ==============  ===========
 
 The last row uses L(6) = 197, the value with the engine idle. In samples of
-fs_mf the delay stays between 4.1 (R = 38, H = 0) and 9.0 (H = 6).
+fs_mf the delay is 6.0 to 6.9 at H = 0, 7.5 to 8.6 at H = 1 and 8.2 to 9.2 at
+H of 2 or more.
 
 Flags
 -----
@@ -326,8 +327,27 @@ Verification
 ------------
 
 The front-end testbench (``python3 dv/run.py tlm_front``) plays a tone on
-one channel with other tones on the other three, sets the NCO near it and
-compares the chain output's frequency, level, phase (and so the group delay
-above) and the residue at the other channels' tones with the responses above,
-computed from the coefficients. It runs R = 38 with H = 0, R = 16 with H = 2
-and one slow setting, and a saturation case that raises ``cic_gain``.
+one channel with other tones on the other three, sets the NCO near it, and
+fits the chain output at the known frequencies. It compares the level with
+the gain formula above (responses computed from the coefficients), the
+frequency with the NCO offset, the phase with the group delay formula, and
+it looks for the other channels' tones at the offsets where they would land
+if their channel were selected. Every flag must stay low. A last test
+doubles the gain on a full-scale tone with the NCO at zero and expects
+``cic_gain``.
+
+=========  ===============  ============  ==========  ==============  ==========
+Test       Setting          Level         Delay       Other channels  Residue
+=========  ===============  ============  ==========  ==============  ==========
+r38_h0     R = 38, H = 0    -0.00001 dB   520.50      -118.5 dB       -96.1 dBc
+r16_h2     R = 16, H = 2    -0.00000 dB   1,162.50    -115.1 dB       -93.9 dBc
+r250_h6    R = 250, H = 6   -0.00002 dB   286,694.54  not separable   -127.8 dBc
+sat_gain   R = 16, H = 2    ``cic_gain`` in 59 of 89 samples
+=========  ===============  ==========================================================
+
+Levels are against the formula, delays in clocks (the formula gives 520.5,
+1,162.5 and 286,694.5), and the other channels' figures are the worst of the
+three tones against their level had their channel been selected. The slow
+setting captures only 15 samples after the start-up, so its other channels
+carry the wanted frequency with other levels and phases, and a wrong channel
+would show in the level and the phase instead.
