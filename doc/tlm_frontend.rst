@@ -21,9 +21,11 @@ Both units are built from the receiver's modules. The NCO, the sine unit, the
 mixer, the CIC integrators, the comb engine, the compensating FIR, halfband 1
 and the halfband engine are the same RTL, with a lane or channel count set to
 two lanes (one channel) instead of eight lanes (four channels). Wherever this
-page does not say otherwise, the arithmetic and the number formats are those
-of :doc:`frontend` and :doc:`decimation`, and a model of the receiver's chain
-gives the telemetry chain's values bit for bit on lanes 0 and 1.
+page does not say otherwise, the arithmetic, the number formats and the
+decimation phases are those of :doc:`frontend` and :doc:`decimation` for
+lanes 0 and 1 (channel 0 there), so the receiver's model of the chain applies
+to them. The testbench below checks levels, frequencies and delays, not
+values bit for bit.
 
 Ports
 -----
