@@ -228,8 +228,7 @@ module mbt_tlm_frontend
   end
 
   // Checks
-  `MBT_ASSERT(tlm_adc_known_a, adc_valid_i |-> !$isunknown(adc_data_i[cfg_i.channel]), clk_i,
-              rst_ni)
+  `MBT_ASSERT(tlm_adc_known_a, adc_valid_i |-> !$isunknown(adc_data_i[channel_q]), clk_i, rst_ni)
   `MBT_ASSERT(tlm_lane_range_a, lane_o.valid |-> 32'(lane_o.lane) < TLM_LANES, clk_i, rst_ni)
   `MBT_ASSERT(
       tlm_lane_pair_a,
