@@ -4,7 +4,11 @@
 // buffer space alone, so TREADY stays out of the RAM enable and the port still
 // moves one beat per clock. TLAST is found by counting down the beat count of
 // each header, since the RAM stores only the 64 data bits.
-module mbt_axis_tx (
+module mbt_axis_tx #(
+    parameter int unsigned BEATS_LSB      = 56,
+    parameter int unsigned BEATS_W        = 4,
+    parameter bit          SEQUENCE_CHECK = 1'b1
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     output logic        rd_req_o,
@@ -20,28 +24,27 @@ module mbt_axis_tx (
   `include "mbt_assert.svh"
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned BeatsLsb = 56;
 
-  logic [     63:0] data_q       [Slots];
-  logic [Slots-1:0] last_q;
-  logic             head_q;
-  logic [      1:0] count_q;
-  logic             pending_q;
-  logic [      3:0] left_q;
-  logic             tvalid_q;
-  logic [     63:0] tdata_q;
-  logic             tlast_q;
-  logic             arrive_last;
-  logic [      3:0] header_beats;
-  logic             tail;
-  logic             buffer_empty;
-  logic             out_free;
-  logic             load;
-  logic             bypass;
-  logic             push;
-  logic             pop;
+  logic [       63:0] data_q       [Slots];
+  logic [  Slots-1:0] last_q;
+  logic               head_q;
+  logic [        1:0] count_q;
+  logic               pending_q;
+  logic [BEATS_W-1:0] left_q;
+  logic               tvalid_q;
+  logic [       63:0] tdata_q;
+  logic               tlast_q;
+  logic               arrive_last;
+  logic [BEATS_W-1:0] header_beats;
+  logic               tail;
+  logic               buffer_empty;
+  logic               out_free;
+  logic               load;
+  logic               bypass;
+  logic               push;
+  logic               pop;
 
-  assign header_beats = rd_data_i[BeatsLsb+3:BeatsLsb];
+  assign header_beats = rd_data_i[BEATS_LSB+BEATS_W-1:BEATS_LSB];
   assign tail         = head_q ^ count_q[0];
   assign buffer_empty = (count_q == '0);
 
@@ -51,9 +54,9 @@ module mbt_axis_tx (
   // Packet boundaries, counted as the beats arrive
   always_comb begin
     if (left_q == '0) begin
-      arrive_last = (header_beats == 4'd1);
+      arrive_last = (header_beats == BEATS_W'(1));
     end else begin
-      arrive_last = (left_q == 4'd1);
+      arrive_last = (left_q == BEATS_W'(1));
     end
   end
 
@@ -113,7 +116,8 @@ module mbt_axis_tx (
   `MBT_ASSERT(no_push_when_full_a, push |-> count_q < 2'(Slots) || pop, clk_i, rst_ni)
   `MBT_ASSERT(read_has_room_a, rd_grant_i |-> count_q + 2'(pending_q) < 2'(Slots), clk_i, rst_ni)
   `MBT_ASSERT(read_is_granted_a, rd_valid_i |-> pending_q, clk_i, rst_ni)
-  `MBT_ASSERT(header_beats_a, rd_valid_i && left_q == '0 |-> header_beats >= 4'd3, clk_i, rst_ni)
+  `MBT_ASSERT(header_beats_a, rd_valid_i && left_q == '0 |-> header_beats >= BEATS_W'(3), clk_i,
+              rst_ni)
 
   // Stream handshake
   `MBT_ASSERT(tvalid_hold_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o, clk_i, rst_ni)
@@ -130,37 +134,48 @@ module mbt_axis_tx (
 
 `ifndef SYNTHESIS
   // Packet order and length as seen on the stream
-  logic        started_q;
-  logic [15:0] sequence_q;
-  logic [ 3:0] beat_index_q;
-  logic [ 3:0] packet_beats_q;
-  logic        first_beat;
-  logic [ 3:0] beats_now;
-  logic        transfer;
+  logic [BEATS_W-1:0] beat_index_q;
+  logic [BEATS_W-1:0] packet_beats_q;
+  logic               first_beat;
+  logic [BEATS_W-1:0] beats_now;
+  logic               transfer;
 
   assign transfer   = m_axis_tvalid_o && m_axis_tready_i;
   assign first_beat = (beat_index_q == '0);
-  assign beats_now  = first_beat ? m_axis_tdata_o[BeatsLsb+3:BeatsLsb] : packet_beats_q;
+  assign beats_now  = first_beat ? m_axis_tdata_o[BEATS_LSB+BEATS_W-1:BEATS_LSB] : packet_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q      <= 1'b0;
-      sequence_q     <= '0;
       beat_index_q   <= '0;
       packet_beats_q <= '0;
     end else if (transfer) begin
       beat_index_q <= m_axis_tlast_o ? '0 : beat_index_q + 1'b1;
       if (first_beat) begin
-        started_q      <= 1'b1;
-        sequence_q     <= m_axis_tdata_o[55:40];
         packet_beats_q <= beats_now;
       end
     end
   end
 
-  `MBT_ASSERT(sequence_order_a,
-              transfer && first_beat && started_q |-> m_axis_tdata_o[55:40] == sequence_q + 1'b1,
-              clk_i, rst_ni)
+  // One sequence over all packets, for a single queue
+  if (SEQUENCE_CHECK) begin : g_sequence_check
+    logic        started_q;
+    logic [15:0] sequence_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        started_q  <= 1'b0;
+        sequence_q <= '0;
+      end else if (transfer && first_beat) begin
+        started_q  <= 1'b1;
+        sequence_q <= m_axis_tdata_o[55:40];
+      end
+    end
+
+    `MBT_ASSERT(sequence_order_a,
+                transfer && first_beat && started_q |-> m_axis_tdata_o[55:40] == sequence_q + 1'b1,
+                clk_i, rst_ni)
+  end
+
   `MBT_ASSERT(tlast_position_a, transfer |-> m_axis_tlast_o == (beat_index_q + 1'b1 == beats_now),
               clk_i, rst_ni)
 
