@@ -12,3 +12,8 @@ lint_off -rule SYNCASYNCNET
 // the register file and the record builder take the other fields.
 lint_off -rule UNUSEDSIGNAL -file "*/mbt_apb_regs.sv" -match "*'track_status_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mbt_record_builder.sv" -match "*'track_status_i'*"
+
+// The status packet copies only some fields of the demodulator and NCO status;
+// the pulses, loop states and NCO flags are read by the packer or not at all.
+lint_off -rule UNUSEDSIGNAL -file "*/mbt_tlm_record_builder.sv" -match "*'demod_status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/mbt_tlm_record_builder.sv" -match "*'nco_status_i'*"
