@@ -174,8 +174,10 @@ Beat   Bits    Field                   Value
 5      0       ``CARRIER_LOCKED``      ``demod_status_i.carrier_locked``
 =====  ======  ======================  ===============================================
 
-``PACKET_OPEN`` and the two totals are the values in the trigger clock,
-before any drop of that clock is counted.
+``PACKET_OPEN`` and ``RECORD_DROPS`` are the values in the trigger clock,
+before any drop of that clock is counted. ``SYMBOL_DROPS`` comes from the
+packer, which runs four clocks behind the inputs, so it may miss the drops of
+the last four clocks.
 
 Event packet
 ~~~~~~~~~~~~
@@ -207,7 +209,10 @@ A symbol is a clock in which ``symbol_i.valid`` and ``symbol_i.on_time`` are
 both high. Its soft values are the I and Q components shifted right by
 ``cfg_i.soft_shift``, rounded half to even and saturated to 8 bits signed.
 For example, with a shift of 6 an I of 416 (6.5 units) gives 6 and an I of
-480 gives 8, and any I of 8,160 or more gives 127. Every symbol is rounded,
+480 gives 8, and any I of 8,160 or more gives 127. A value counts as
+saturated when its quotient before rounding lies outside -128 to 127, or when
+it rounds up past 127, so a quotient of -128.5 gives -128 and counts as
+saturated. Every symbol is rounded,
 whatever the state, and ``soft_sat_o`` pulses once for every symbol whose I
 (BPSK) or I or Q (QPSK) saturated, with the modulation of ``modulation_i`` in
 the symbol's clock. Symbols must come at least 16 clocks apart, which the
@@ -268,19 +273,20 @@ reservation, so the next packet's slot starts right after this one's trailer.
 
 ``packet_open_o`` is high from the clock after a taken symbol reaches the
 unit's input until the header of its packet is written, and it covers the
-symbols still in the unit's pipeline. It is low in every other clock. After a
-close, it falls within 16 clocks of the close clock, and with ``close_i``
-held high it stays low.
+symbols still in the unit's pipeline (four clocks). A symbol taken in a clock
+with ``close_i`` high does not raise it. A dropped packet holds it high while
+it is open. After a close, it falls within 16 clocks of the close clock, and
+with ``close_i`` held high it stays low.
 
 Admission and drops
 ~~~~~~~~~~~~~~~~~~~
 
 A packet is admitted in its open clock when the symbol FIFO has at least
 N_max free beats at the start of that clock, and the closing writes of the
-previous packet are finished (``packet_open_o`` low). Otherwise it is dropped
-whole: it still opens, takes its symbols and closes by the same rules, but
-nothing of it is written. A dropped packet adds one to the drop count at its
-open clock and pulses ``symbol_drop_o`` in the following clock.
+previous packet are finished. Otherwise it is dropped whole: it still opens,
+takes its symbols and closes by the same rules, but nothing of it is written.
+A dropped packet adds one to the drop count at its open clock, and
+``symbol_drop_o`` pulses five clocks after that open clock.
 
 An admitted packet takes the next symbol sequence number, and its header
 takes the drop count as it stood at its open clock, after which the count
@@ -288,11 +294,12 @@ restarts from zero. The count holds at 65,535. Every taken symbol is thus in
 exactly one admitted or dropped packet, and the sum of ``DROPPED`` over the
 admitted packets plus the count still pending equals the dropped packets.
 
-The closing writes of a packet take at most 10 clocks after its close clock.
-The demodulator's symbols come at least 150 clocks apart, so a drop because
-the previous packet is still closing needs a packet that closes early less
-than 10 clocks before a symbol in TRACK. The gap rule is the only normal
-cause of that.
+The closing writes of a packet take at most 12 clocks after its close clock,
+because the symbol FIFO grants a waiting write within two clocks. The
+demodulator's symbols come at least 150 clocks apart, so a drop because the
+previous packet is still closing needs a packet that closes early less than
+12 clocks before a symbol in TRACK. The gap rule is the only normal cause of
+that.
 
 Life of a packet
 ~~~~~~~~~~~~~~~~
@@ -300,7 +307,7 @@ Life of a packet
 An open packet holds at most N symbols, and at most 2^20 clocks pass between
 two of its symbols or between its last symbol and its close, so it closes at
 most 1,024 x 2^20 clocks after its open clock. Its header is written within
-10 more clocks. The read side never waits on an open packet, so the life of
+12 more clocks. The read side never waits on an open packet, so the life of
 a packet only delays its own symbols.
 
 Status and event packets
@@ -309,12 +316,14 @@ Status and event packets
 An event trigger is a clock with ``event_i.valid`` high and
 ``cfg_i.event_enable`` high. A status trigger is a clock with
 ``cfg_i.status_enable`` high and either a pulse on ``status_req_i`` or the
-interval ending. For the interval the unit counts every symbol while
-``cfg_i.status_enable`` is high and ``cfg_i.status_interval`` is not zero,
-and the clock of symbol number ``status_interval`` ends the interval and
-starts a new count. The count restarts from zero whenever
-``cfg_i.status_enable`` is low or ``cfg_i.status_interval`` is zero. A
-request and the end of an interval in one clock make one status packet.
+interval ending. For the interval the unit keeps the number of
+symbols left. It loads ``cfg_i.status_interval`` in the first clock after
+reset, in every clock in which ``cfg_i.status_enable`` is low or
+``cfg_i.status_interval`` is zero, and when an interval ends. Every symbol
+takes one off, and the symbol that finds one left ends the interval in its
+clock. A symbol in a clock that loads the count is not counted, and a new
+``status_interval`` takes effect when the current interval ends. A request
+and the end of an interval in one clock make one status packet.
 
 Each trigger captures the time and all its fields in its own clock. The unit
 has one waiting place for an event and one for a status packet. A trigger
@@ -324,14 +333,15 @@ packet of the same clock. Each waiting trigger asks the record FIFO for room
 for the whole packet, with the receiver's admission: the packet is admitted
 when the FIFO has at least ``BEATS`` free beats, and is otherwise dropped
 whole and counted. The builder never waits for room. A place is free again
-within 16 clocks of its trigger, so two triggers of one kind that are 16 or
+within 32 clocks of its trigger, so two triggers of one kind that are 32 or
 more clocks apart are never dropped for this reason.
 
 An admitted status or event packet takes the next record sequence number, and
 its header takes the drop count and the PPS reject flag as they stood before
 the admission clock, after which both restart. Drops in the admission clock
-count towards the next packet. ``record_drop_o`` pulses in the clock after a
-drop.
+count towards the next packet. ``record_drop_o`` pulses two clocks after the
+trigger clock of a trigger dropped for a taken place, and in the clock after a
+refused admission.
 
 A status request while a symbol packet is open makes a status packet in the
 record queue as usual. It leaves as soon as the transmitter is between
@@ -438,8 +448,8 @@ m_axis_tdata_o      out    logic [63:0]
 m_axis_tlast_o      out    logic
 ==================  =====  =====================  ===============================================
 
-``packet_open_o``, ``symbol_drop_o``, ``record_drop_o`` and ``soft_sat_o``
-come from registers. No stream beat leaves while ``rst_ni`` is low or in the
+``symbol_drop_o``, ``record_drop_o`` and ``soft_sat_o`` come from registers,
+and ``packet_open_o`` is an OR of register bits. No stream beat leaves while ``rst_ni`` is low or in the
 clock after it, and every input is ignored while ``rst_ni`` is low.
 
 Reuse of receiver modules
@@ -474,6 +484,29 @@ The concurrent assertions are:
   each queue's ``SEQUENCE`` one more than its previous packet, and no
   ``TVALID`` in reset.
 
-The symbol FIFO's order and integrity with the reservation and the late header
-write, and the bound on an open packet's life, are also proved at small sizes
-(``formal/tlm_symbol_fifo.sby``).
+Proofs
+------
+
+``formal/tlm_symbol_fifo.sby`` proves the symbol FIFO and the packer at small
+sizes, each property also present as a concurrent assertion in its harness.
+
+==========  ==========================================  ================  ====================
+Task        Harness and sizes                           Engine            Result
+==========  ==========================================  ================  ====================
+order       ``mbt_tlm_symbol_fifo_props``, DEPTH = 8,   smtbmc yices,     proved unbounded
+            slots of 1 to 8 beats, body beats written   k-induction,      (6 s)
+            once in any order and the header last       k = 4
+            with any true length
+life        ``mbt_tlm_packet_life_props``, N up to 9,   abc pdr           proved unbounded
+            gap limit 2^2 clocks, writes granted                          (8 s)
+            within two clocks
+==========  ==========================================  ================  ====================
+
+The ``order`` task follows one watched beat, picked freely among all writes,
+and checks that it is read exactly when all beats committed before it have
+left, with its data, so a lost, repeated or reordered beat fails it. The
+``life`` task shows that an open packet lives fewer than N x 2^GAP_W clocks
+and that its closing writes end within 12 clocks. Two ``cover`` tasks reach a
+full FIFO, a refused reservation, a short packet committed behind others, both
+ports asking, and the longest packet life. The times are those of one run of
+SymbiYosys on this file.
