@@ -1761,3 +1761,1144 @@ When requests meet
        holdover load not yet written is never written, the loop writes
        nothing, and the measurement interval in progress is dropped, so no
        measurement record holds samples from before the stop.
+
+Telemetry demodulator
+---------------------
+
+The telemetry demodulator ``mbt_tlm_top`` is the second top level of the
+repository. It has the same ports as ``mbt_top`` and follows the same reset
+and APB4 rules, but it has its own register file, its own stream and its own
+PPS input. The sequencer and the NCO steering behind these registers are in
+:doc:`tlm_control`.
+
+Demodulator ports and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port list is that of ``mbt_top`` in `Ports`_, name for name and width for
+width. ``pprot_i`` is ignored, and ``adc_data_i[c]`` is channel ``c`` as in
+the receiver, of which ``FE_CHAIN.CHANNEL`` picks one. The AXI4-Stream carries
+symbol, status and event packets, one packet per TLAST, as specified in
+:doc:`tlm_output`. ``pps_i`` passes through ``mbt_sync``, and its rising edge
+sets ``FLAGS.PPS`` and drives the packet timestamps.
+
+Reset is as in `Reset`_. While ``rst_ni`` is low, and until ``mbt_reset_sync``
+releases it on the second rising clock edge after ``rst_ni`` rises,
+``pready_o`` and ``m_axis_tvalid_o`` are low, ADC samples are ignored, every
+register holds its reset value, the sequencer is in IDLE and every flag is
+clear. An APB transfer started in reset waits, and it completes normally with
+its one wait state once reset has been released.
+
+Demodulator bus protocol
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The protocol is the receiver's, given in `APB4 protocol`_: one wait state for
+every transfer, the access clock as defined there, byte strobes on every
+writable register, reserved bits reading as zero and ``prdata_o`` zero in a
+write, in an error and while ``pready_o`` is low. ``pslverr_o`` is raised for
+an unmapped address, for a write to a read-only register and for a COMMIT of
+an illegal shadow set, and for nothing else. A read of a write-only register
+returns zero without an error.
+
+Demodulator configuration sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every configuration register is shadowed as in `Configuration sets`_. The
+host writes the shadow set, a read returns the shadow value, and a write of
+``GO`` to COMMIT checks the whole shadow set. A legal set is accepted and a
+refused one answers PSLVERR, sets ``FLAGS.COMMIT_REFUSED`` and leaves the
+active set, the pending set and the shadow set as they were.
+
+Restart class
+   ``CHANNEL``, ``CIC_RATIO``, ``CIC_SHIFT``, ``CIC_GAIN``, ``HB_COUNT``, the
+   33 matched-filter taps, the 33 + 33 band-edge taps, ``MODULATION``,
+   ``STEP`` and ``STEP_RECIP``. These change the chain, the filters or the
+   symbol layout, so the chain is flushed and a running sequencer goes back
+   to PULL_IN.
+Live class
+   Every other configuration field, including the output settings. They take
+   effect at the next symbol boundary without disturbing the chain.
+
+A commit is a restart commit when a register of a restart-class field was
+written (any strobe set, changed or not) since the last accepted COMMIT, or
+when the COMMIT write also sets ``RESTART``. Every register holds fields of one
+class only, as the tables show.
+
+A symbol boundary is a clock in which the demodulator delivers an on-time
+symbol (``u_demod.symbol_o.valid``). The live fields of an accepted COMMIT
+wait as a pending set and are copied to the active set by the first symbol
+boundary in a clock after the access clock. In IDLE they are copied in the
+clock after the access clock, since no loop runs there. A second accepted
+COMMIT before that replaces the pending set whole. ``STATUS.LIVE_PENDING`` is
+high while a live set waits.
+
+A restart commit first closes the open symbol packet. From the clock after
+the access clock the register file holds ``close`` high to the output unit
+(``STATUS.RESTART_PENDING`` reads 1), and the output unit closes the open
+symbol packet with the symbols it holds and opens no new one while
+``close`` is high. In the first clock in which ``close`` is high and the
+output unit's ``packet_open`` is low, the restart is applied: in the next
+clock the restart fields and the pending live fields reach the units
+together, with a one-clock flush pulse to the front end, the decimation chain,
+the demodulator and the output unit, and ``close`` falls. With no packet
+open, the restart fields are therefore in use from the second clock after the
+access clock. The output unit closes a packet within ``TLM_CLOSE_BOUND``
+(2,048) clocks (see :doc:`tlm_output`), so a restart commit takes effect at
+most 2,050 clocks after its access clock. If the sequencer is not in IDLE when
+the restart is applied, it enters PULL_IN (see :doc:`tlm_control`).
+
+The time registers (``PPS_PERIOD`` to ``STATUS_REQUEST``) are not shadowed.
+They act in the clock after their access clock, and a read returns the value
+in use.
+
+Demodulator host NCO values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host owns the NCO only in IDLE. The nominal frequency and rate are loaded
+into the NCO (load mode, both words, clamped to the tracking limits) on an
+accepted COMMIT whose access clock finds the sequencer in IDLE, taking the
+values of that COMMIT, and on a write that sets ``ENABLE`` in IDLE. The same
+values set the centre of the sweep (see :doc:`tlm_control`). When the
+sequencer returns to IDLE, the NCO keeps its frequency and its rate is set to
+zero.
+
+Demodulator commit checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A COMMIT is accepted when every check below passes on the shadow set, and
+``SHADOW_CHECK`` shows one bit per failing check. R is ``CIC_RATIO``, H is
+``HB_COUNT``, S is ``CIC_SHIFT`` and W is ``STEP`` as an unsigned Q0.32
+fraction. lg(x) is the position of the leading one of a positive integer, as
+in the receiver's checks. A loop coefficient holds a signed mantissa m in bits
+31:6 and a right shift s in bits 5:0, so its value is m x 2^-s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 74
+
+   * - Bit
+     - Check
+     - Legal when
+   * - 0
+     - ``RATIO``
+     - 16 <= R <= 1000
+   * - 1
+     - ``HB``
+     - H <= 6
+   * - 2
+     - ``MF_RATE``
+     - R x 2^H >= 38, so the matched filter runs at 7.9 MSPS or less
+   * - 3
+     - ``CIC_SHIFT``
+     - 2^S x R^5 <= 2^50, as for the receiver
+   * - 4
+     - ``STEP``
+     - 0x40000000 <= ``STEP`` <= 0x80000000, so 0.25 <= W <= 0.5
+   * - 5
+     - ``STEP_RECIP``
+     - 0x400000 <= ``STEP_RECIP`` <= 0x800000 (2.0 to 4.0 as Q3.21)
+   * - 6
+     - ``CLOCKS``
+     - 600 <= ``SYMBOL_CLOCKS`` <= 600,000 and ``BE_CLOCKS`` >= 1
+   * - 7
+     - ``LIMITS``
+     - ``FMIN`` < ``FMAX``, as signed 64-bit numbers
+   * - 8
+     - ``PACKET``
+     - 64 <= ``PACKET_SYMBOLS`` <= 1024
+   * - 9
+     - ``TIMING_LOOP``
+     - ``KP`` and ``KI`` each pass the coefficient rule below with the bounds
+       ``TLM_TIMING_KP_LOG2_MAX`` and ``TLM_TIMING_KI_LOG2_MAX``
+   * - 10
+     - ``FLL_LOOP``
+     - ``FLL_C1`` and ``FLL_C2`` pass the rule with ``TLM_FLL_C1_LOG2_MAX``
+       and ``TLM_FLL_C2_LOG2_MAX``
+   * - 11
+     - ``COSTAS_LOOP``
+     - ``COSTAS_C1``, ``COSTAS_C2`` and ``COSTAS_C3`` pass the rule with
+       ``TLM_COSTAS_C1_LOG2_MAX`` to ``TLM_COSTAS_C3_LOG2_MAX``.
+       ``COSTAS_C3`` is checked whatever ``THIRD_ORDER`` holds.
+   * - 12
+     - ``TIMING_ORDER``
+     - ``INT_FLAG`` <= ``INT_LIMIT`` <= ``PROP_LIMIT``
+   * - 13
+     - ``LOCK_ORDER``
+     - ``UNLOCK_THRESH`` <= ``LOCK_THRESH``, as signed numbers
+   * - 14
+     - ``AGC_ORDER``
+     - ``GAIN_INIT`` <= ``GAIN_MAX``, as signed numbers
+   * - 15
+     - ``ALARM_ORDER``
+     - ``CONV_THRESH`` < ``ALARM_THRESH``
+   * - 16
+     - ``SWEEP``
+     - ``SWEEP_STEPS`` is 0, or ``SWEEP_STEP`` is 0, or
+       lg(``SWEEP_STEPS``) + lg(``SWEEP_STEP``) <= 29
+
+The coefficient rule passes when m = 0, and when m > 0 and lg(m) - s is at
+most the coefficient's bound. A negative mantissa always fails. Replacing m
+by its leading one can only make the value smaller, so a coefficient up to
+twice its bound can pass. The bounds are the stability limits of
+:doc:`tlm_sync` and :doc:`tlm_carrier` and are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Bound
+     - Value
+     - Coefficients
+   * - ``TLM_TIMING_KP_LOG2_MAX``, ``TLM_TIMING_KI_LOG2_MAX``
+     - 24, 24
+     - ``KP``, ``KI``
+   * - ``TLM_FLL_C1_LOG2_MAX``, ``TLM_FLL_C2_LOG2_MAX``
+     - 24, 24
+     - ``FLL_C1``, ``FLL_C2``
+   * - ``TLM_COSTAS_C1_LOG2_MAX`` to ``TLM_COSTAS_C3_LOG2_MAX``
+     - 24, 24, 24
+     - ``COSTAS_C1`` to ``COSTAS_C3``
+
+Note that with a bound of 24 only the sign is tested, since lg(m) is at most
+24 for a 26-bit signed mantissa.
+
+The ``SWEEP`` check keeps the largest sweep offset, ``SWEEP_STEPS`` x
+``SWEEP_STEP`` x 2^32 as a 64-bit frequency word, below 2^63, so that no
+offset wraps.
+It uses leading ones, so it can refuse a span up to four times smaller than
+that. The reset set passes every check.
+
+Settings that are not checked: the reciprocal against the step (the unit
+uses ``STEP_RECIP`` as written, so a value other than 2^53 / ``STEP``,
+rounded, scales every mu), ``SYMBOL_CLOCKS`` and ``BE_CLOCKS`` against R, H
+and W, the sweep step against the FLL's pull-in range, the dwells, shifts
+and block lengths, ``CIC_GAIN`` and the taps. The units use these fields as
+written.
+
+The checks run as a pipeline of two register stages that starts from the
+shadow set in the clock after each shadow write, so the result is ready for
+the next access clock, which is at least three clocks later. A COMMIT or a
+read of ``SHADOW_CHECK`` reflects every write whose access clock came before
+its own. The checks are compares and leading-one detections only.
+
+Demodulator register map
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+All registers are 32 bits wide at word-aligned byte offsets, values wider than
+32 bits are split into ``_LO`` and ``_HI`` words, and reset values are in
+hexadecimal. The field formats are those of :doc:`tlm_frontend`,
+:doc:`tlm_sync`, :doc:`tlm_carrier` and :doc:`tlm_output`. Every offset that
+the tables do not list is unmapped, for example 0x044, 0x070, 0x120, 0x284,
+0x384, 0x484 and everything from 0x488 up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 10 48
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000, 0x004
+     - ``ID``, ``VERSION``
+     - RO
+     - Block identifier and map version
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - ``ENABLE``
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - Commit the shadow set
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - Sequencer state, NCO owner, lock, pending sets
+   * - 0x014
+     - ``FLAGS``
+     - W1C
+     - Sticky event flags
+   * - 0x018 to 0x03C
+     - live status
+     - RO
+     - AGC, lock, Es/N0, NCO, symbol-rate offset, band-edge error, FIFO
+       levels, time
+   * - 0x040
+     - ``SHADOW_CHECK``
+     - RO
+     - Commit checks on the shadow set
+   * - 0x060 to 0x074
+     - ``PPS_*``, ``SECONDS``, ``STATUS_REQUEST``
+     - RW, WO
+     - Time, not shadowed
+   * - 0x100 to 0x11C
+     - ``FE_*``
+     - RW
+     - Front end and chain
+   * - 0x140 to 0x1A8
+     - ``AGC_*``, ``TIM_*``, ``CAR_*``, ``LOCK_*``
+     - RW
+     - Demodulator settings
+   * - 0x1C0 to 0x1D8
+     - ``SEQ_*``
+     - RW
+     - Sequencer and host NCO values
+   * - 0x1E0, 0x1E4
+     - ``OUT_*``
+     - RW
+     - Packet settings
+   * - 0x200 to 0x280
+     - ``MF_COEF0`` to ``MF_COEF32``
+     - RW
+     - Matched-filter taps h[0] to h[32]
+   * - 0x300 to 0x380
+     - ``BE_RE0`` to ``BE_RE32``
+     - RW
+     - Band-edge taps, real parts
+   * - 0x400 to 0x480
+     - ``BE_IM0`` to ``BE_IM32``
+     - RW
+     - Band-edge taps, imaginary parts
+
+Demodulator control, status and flags
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Status registers return the value in the access clock. ``NCO_FREQ_LO`` and
+``TIME_SECONDS`` capture their other words as in the receiver: a read of
+``NCO_FREQ_LO`` captures ``NCO_FREQ_HI`` and ``NCO_RATE``, and a read of
+``TIME_SECONDS`` captures ``TIME_TICKS``. The captured words are zero before
+the first such read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 7 20 10 37
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - ``ID``
+     - 4D425454
+     - ASCII "MBTT"
+   * - 0x004
+     - ``VERSION``
+     - 31:0
+     - ``VERSION``
+     - 00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CONTROL``
+     - 0
+     - ``ENABLE``
+     - 0
+     - Not shadowed. Acts in the clock after the access clock. Set: the
+       sequencer leaves IDLE. Clear: it returns to IDLE from any state.
+   * - 0x00C
+     - ``COMMIT``
+     - 0
+     - ``GO``
+     - 0
+     - Write 1 to check and commit the shadow set
+   * -
+     -
+     - 1
+     - ``RESTART``
+     - 0
+     - With ``GO``: a restart commit even without a restart-class write
+   * - 0x010
+     - ``STATUS``
+     - 2:0
+     - ``STATE``
+     - 0
+     - 0 IDLE, 1 PULL_IN, 2 SWEEP, 3 LOCK, 4 TRACK, 5 HOLD
+   * -
+     -
+     - 5:4
+     - ``OWNER``
+     - 0
+     - NCO owner: 0 host, 1 sweep, 2 loops, 3 none
+   * -
+     -
+     - 8
+     - ``FLL_CONVERGED``
+     - 0
+     - From the carrier unit
+   * -
+     -
+     - 9
+     - ``HANDOVER_DONE``
+     - 0
+     - From the carrier unit
+   * -
+     -
+     - 10
+     - ``SETTLED``
+     - 0
+     - The timing loop has run ``TIMING_SETTLE`` symbols (see
+       :doc:`tlm_control`)
+   * -
+     -
+     - 11
+     - ``LOCKED``
+     - 0
+     - Carrier lock detector with hysteresis and dwells
+   * -
+     -
+     - 12
+     - ``BE_ALARM``
+     - 0
+     - Band-edge alarm level from the carrier unit
+   * -
+     -
+     - 13
+     - ``TIMING_FLAG``
+     - 0
+     - Timing integrator past ``INT_FLAG``, live
+   * -
+     -
+     - 16
+     - ``LIVE_PENDING``
+     - 0
+     - A committed live set waits for a symbol boundary
+   * -
+     -
+     - 17
+     - ``RESTART_PENDING``
+     - 0
+     - A restart commit waits for the open packet to close
+   * -
+     -
+     - 23:20
+     - ``CAUSE``
+     - 0
+     - Cause of the last sequencer transition (table in
+       :doc:`tlm_control`)
+   * -
+     -
+     - 31:24
+     - ``SWEEP_INDEX``
+     - 00
+     - Sweep step in use, 0 is the centre (see :doc:`tlm_control`)
+   * - 0x014
+     - ``FLAGS``
+     - 22:0
+     - see below
+     - 0
+     - Sticky flags, write 1 to clear
+   * - 0x018
+     - ``AGC_STATUS``
+     - 15:0
+     - ``GAIN``
+     - 0
+     - AGC gain, log2 amplitude, signed Q8.8
+   * - 0x01C
+     - ``LOCK_STATUS``
+     - 15:0
+     - ``LOCK_METRIC``
+     - 0
+     - Running mean of cos(M phi), signed Q1.15
+   * -
+     -
+     - 31:16
+     - ``ESN0``
+     - 0
+     - Last Es/N0 result, dB, signed Q8.8, held until the next block ends
+   * - 0x020
+     - ``NCO_FREQ_LO``
+     - 31:0
+     - ``FREQ[31:0]``
+     - 0
+     - NCO frequency, signed 48.16, units of 600 MHz / 2^48. Read captures
+       ``FREQ[63:32]`` and ``RATE``.
+   * - 0x024
+     - ``NCO_FREQ_HI``
+     - 31:0
+     - ``FREQ[63:32]``
+     - 0
+     - Captured at the last ``NCO_FREQ_LO`` read
+   * - 0x028
+     - ``NCO_RATE``
+     - 31:0
+     - ``RATE``
+     - 0
+     - Signed, 2^-16 frequency LSB per clock, captured with ``FREQ[63:32]``
+   * - 0x02C
+     - ``RATE_OFFSET``
+     - 31:0
+     - ``RATE_OFFSET``
+     - 0
+     - Symbol-rate offset, the timing integrator, signed Q0.32 step units
+   * - 0x030
+     - ``BE_STATUS``
+     - 15:0
+     - ``BE_ERROR``
+     - 0
+     - Last averaged band-edge error, top 16 bits, signed
+   * - 0x034
+     - ``FIFO_LEVEL``
+     - 15:0
+     - ``SYMBOL``
+     - 0
+     - Symbol FIFO occupancy in beats
+   * -
+     -
+     - 31:16
+     - ``RECORD``
+     - 0
+     - Status and event FIFO occupancy in beats
+   * - 0x038
+     - ``TIME_SECONDS``
+     - 31:0
+     - ``SECONDS``
+     - 0
+     - Seconds of the time of day. Read captures ``TIME_TICKS``.
+   * - 0x03C
+     - ``TIME_TICKS``
+     - 29:0
+     - ``TICKS``
+     - 0
+     - Clocks since the start of the second, captured
+   * -
+     -
+     - 30
+     - ``FREE_RUNNING``
+     - 0
+     - No PPS edge accepted since the flywheel took over, captured
+   * - 0x040
+     - ``SHADOW_CHECK``
+     - 16:0
+     - ``FAIL``
+     - 0
+     - One bit per failing commit check, zero when a COMMIT would be accepted
+
+``FLAGS`` holds sticky flags. An event sets its bit, and writing 1 clears it.
+A flag whose event comes in the same clock as its clear stays set. The chain
+saturation bits take the front end's pulses directly and the flags that each
+chain sample carries when it is delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Field
+     - Set by
+   * - 0
+     - ``SAT_MIXER``
+     - Mixer output saturated
+   * - 1
+     - ``SAT_CIC_COMB``
+     - CIC comb output saturated
+   * - 2
+     - ``SAT_CIC_GAIN``
+     - CIC gain correction saturated
+   * - 3
+     - ``SAT_COMP_FIR``
+     - Compensating FIR saturated
+   * - 4
+     - ``SAT_HALFBAND1``
+     - First halfband saturated
+   * - 5
+     - ``SAT_HALFBAND``
+     - Shared halfband engine saturated
+   * - 6
+     - ``SAT_DEMOD``
+     - AGC output, matched filter or interpolator saturated (``sat`` of the
+       demodulator status)
+   * - 7
+     - ``SAT_SOFT``
+     - A soft decision saturated
+   * - 8
+     - ``VALID_GAP``
+     - ``adc_valid_i`` was low for a clock outside reset
+   * - 9
+     - ``CLAMP_HIT``
+     - The NCO reached a tracking limit, or the steering clamped a loaded
+       frequency
+   * - 10
+     - ``COMMIT_REFUSED``
+     - A COMMIT was refused
+   * - 11
+     - ``TIMING_FLAG``
+     - The timing integrator was past ``INT_FLAG`` in some clock
+   * - 12
+     - ``TIMING_SAT``
+     - The timing integrator was limited at ``INT_LIMIT``
+   * - 13
+     - ``LOOP_SAT``
+     - An FLL or Costas integrator was limited
+   * - 14
+     - ``AGC_GAIN_LIMIT``
+     - The AGC gain was limited
+   * - 15
+     - ``BE_ALARM``
+     - The band-edge alarm was high in some clock
+   * - 16
+     - ``SYMBOL_SLIP``
+     - The timing NCO skipped or repeated a symbol
+   * - 17
+     - ``LOCK_LOST``
+     - The sequencer left TRACK for HOLD
+   * - 18
+     - ``PPS``
+     - A rising edge of ``pps_i`` was seen
+   * - 19
+     - ``PPS_REJECT``
+     - A PPS edge fell outside the acceptance window
+   * - 20
+     - ``PPS_MISSING``
+     - A second ended by flywheel
+   * - 21
+     - ``SYMBOL_DROP``
+     - A symbol packet was dropped whole
+   * - 22
+     - ``RECORD_DROP``
+     - A status or event packet was dropped whole
+
+Demodulator time registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 7 7 14 12 34
+
+   * - Offset
+     - Register
+     - Access
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x060
+     - ``PPS_PERIOD``
+     - RW
+     - 29:0
+     - ``PERIOD``
+     - 23C34600
+     - Nominal clocks per second (600,000,000)
+   * - 0x064
+     - ``PPS_WINDOW``
+     - RW
+     - 29:0
+     - ``WINDOW``
+     - 0000EA60
+     - Acceptance window in clocks on each side of the expected edge
+   * - 0x068
+     - ``PPS_REARM``
+     - WO
+     - 0
+     - ``REARM``
+     - 0
+     - Write 1 to accept the next PPS edge wherever it falls
+   * - 0x06C
+     - ``SECONDS``
+     - WO
+     - 31:0
+     - ``SECONDS``
+     - 0
+     - Seconds for the next accepted edge, loaded by any write with a strobe
+       set
+   * - 0x074
+     - ``STATUS_REQUEST``
+     - WO
+     - 0
+     - ``GO``
+     - 0
+     - Write 1 to send one status packet
+
+Demodulator configuration registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The class column gives R for restart and L for live.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 18 10 5 32
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Class
+     - Description
+   * - 0x100
+     - ``FE_CIC``
+     - 9:0
+     - ``CIC_RATIO``
+     - 032
+     - R
+     - CIC ratio R, 16 to 1000
+   * -
+     -
+     - 21:16
+     - ``CIC_SHIFT``
+     - 15
+     - R
+     - CIC pre-shift, at most the front end's formula
+   * - 0x104
+     - ``FE_CIC_GAIN``
+     - 17:0
+     - ``CIC_GAIN``
+     - 36F9C
+     - R
+     - CIC gain correction, unsigned 1.17
+   * - 0x108
+     - ``FE_CHAIN``
+     - 1:0
+     - ``CHANNEL``
+     - 0
+     - R
+     - ADC channel demodulated
+   * -
+     -
+     - 10:8
+     - ``HB_COUNT``
+     - 0
+     - R
+     - Active halfbands H, 0 to 6
+   * - 0x10C
+     - ``FE_PHASE``
+     - 23:0
+     - ``PHASE_WORD``
+     - 000000
+     - L
+     - Phase offset added to the top of the NCO phase
+   * - 0x110, 0x114
+     - ``FE_FMIN_LO``, ``_HI``
+     - 31:0
+     - ``LIMIT_LO``
+     - 8000000000000000
+     - L
+     - Lower tracking limit, NCO frequency units
+   * - 0x118, 0x11C
+     - ``FE_FMAX_LO``, ``_HI``
+     - 31:0
+     - ``LIMIT_HI``
+     - 7FFFFFFFFFFFFFFF
+     - L
+     - Upper tracking limit
+   * - 0x140
+     - ``AGC_TARGET``
+     - 15:0
+     - ``TARGET``
+     - 0000
+     - L
+     - Matched-filter output power, log2 Q8.8
+   * -
+     -
+     - 19:16
+     - ``BLOCK_LOG2``
+     - 0
+     - L
+     - Detector block of 2^k samples
+   * -
+     -
+     - 23:20
+     - ``LOOP_SHIFT``
+     - 0
+     - L
+     - Loop gain 2^-k
+   * - 0x144
+     - ``AGC_GAIN_CFG``
+     - 15:0
+     - ``GAIN_INIT``
+     - 0000
+     - L
+     - Gain loaded at a clear, signed Q8.8
+   * -
+     -
+     - 31:16
+     - ``GAIN_MAX``
+     - 0000
+     - L
+     - Largest gain, signed Q8.8
+   * - 0x150
+     - ``TIM_STEP``
+     - 31:0
+     - ``STEP``
+     - 55555555
+     - R
+     - Nominal timing step W = 2 Rs / fs_mf, unsigned Q0.32
+   * - 0x154
+     - ``TIM_STEP_RECIP``
+     - 23:0
+     - ``STEP_RECIP``
+     - 600000
+     - R
+     - 1 / W, unsigned Q3.21
+   * - 0x158
+     - ``TIM_KP``
+     - 31:0
+     - ``KP``
+     - 0
+     - L
+     - Timing proportional gain
+   * - 0x15C
+     - ``TIM_KI``
+     - 31:0
+     - ``KI``
+     - 0
+     - L
+     - Timing integral gain
+   * - 0x160
+     - ``TIM_INT_LIMIT``
+     - 23:0
+     - ``INT_LIMIT``
+     - 000000
+     - L
+     - Integrator limit, Q0.32 step units
+   * - 0x164
+     - ``TIM_INT_FLAG``
+     - 23:0
+     - ``INT_FLAG``
+     - 000000
+     - L
+     - Integrator flag level
+   * - 0x168
+     - ``TIM_PROP_LIMIT``
+     - 23:0
+     - ``PROP_LIMIT``
+     - 000000
+     - L
+     - Proportional path limit
+   * - 0x170
+     - ``CAR_MOD``
+     - 0
+     - ``MODULATION``
+     - 0
+     - R
+     - 0 BPSK, 1 QPSK
+   * - 0x174
+     - ``CAR_FLL_C1``
+     - 31:0
+     - ``FLL_C1``
+     - 0
+     - L
+     - FLL coefficient 1
+   * - 0x178
+     - ``CAR_FLL_C2``
+     - 31:0
+     - ``FLL_C2``
+     - 0
+     - L
+     - FLL coefficient 2
+   * - 0x17C
+     - ``CAR_COSTAS_C1``
+     - 31:0
+     - ``COSTAS_C1``
+     - 0
+     - L
+     - Costas coefficient 1
+   * - 0x180
+     - ``CAR_COSTAS_C2``
+     - 31:0
+     - ``COSTAS_C2``
+     - 0
+     - L
+     - Costas coefficient 2
+   * - 0x184
+     - ``CAR_COSTAS_C3``
+     - 31:0
+     - ``COSTAS_C3``
+     - 0
+     - L
+     - Costas coefficient 3
+   * - 0x188
+     - ``CAR_LOOP``
+     - 0
+     - ``THIRD_ORDER``
+     - 0
+     - L
+     - 1 selects the third-order Costas loop
+   * -
+     -
+     - 7:4
+     - ``FLL_AVG_SHIFT``
+     - 0
+     - L
+     - FLL error average shift
+   * -
+     -
+     - 31:16
+     - ``HANDOVER_UPDATES``
+     - 0000
+     - L
+     - Costas updates with the FLL error added
+   * - 0x18C
+     - ``CAR_CONV``
+     - 15:0
+     - ``CONV_THRESH``
+     - 0000
+     - L
+     - FLL converged below this averaged absolute error
+   * -
+     -
+     - 31:16
+     - ``CONV_DWELL``
+     - 0001
+     - L
+     - for this many FLL updates
+   * - 0x190
+     - ``CAR_ALARM``
+     - 15:0
+     - ``ALARM_THRESH``
+     - FFFF
+     - L
+     - Band-edge alarm above this averaged absolute error
+   * -
+     -
+     - 31:16
+     - ``ALARM_DWELL``
+     - 0001
+     - L
+     - for this many FLL updates
+   * - 0x194
+     - ``CAR_SYMBOL_CLOCKS``
+     - 19:0
+     - ``SYMBOL_CLOCKS``
+     - 00258
+     - L
+     - Nominal clocks per symbol, 600 MHz / Rs (600 at reset)
+   * - 0x198
+     - ``CAR_BE_CLOCKS``
+     - 19:0
+     - ``BE_CLOCKS``
+     - 00190
+     - L
+     - Nominal clocks per band-edge error, 8 R 2^(H + k) with k =
+       ``BE_BLOCK_LOG2`` (400 at reset)
+   * - 0x19C
+     - ``CAR_BE_BLOCK``
+     - 3:0
+     - ``BE_BLOCK_LOG2``
+     - 0
+     - L
+     - Band-edge outputs per error, 2^k
+   * - 0x1A0
+     - ``LOCK_THRESH``
+     - 15:0
+     - ``LOCK_THRESH``
+     - 0000
+     - L
+     - Lock threshold, signed Q1.15
+   * -
+     -
+     - 31:16
+     - ``UNLOCK_THRESH``
+     - 0000
+     - L
+     - Unlock threshold, signed Q1.15
+   * - 0x1A4
+     - ``LOCK_DWELL``
+     - 15:0
+     - ``LOCK_DWELL``
+     - 0000
+     - L
+     - Symbols above the lock threshold that declare lock
+   * -
+     -
+     - 31:16
+     - ``UNLOCK_DWELL``
+     - 0000
+     - L
+     - Symbols below the unlock threshold that declare loss
+   * - 0x1A8
+     - ``LOCK_AVG``
+     - 3:0
+     - ``AVG_SHIFT``
+     - 0
+     - L
+     - Running mean of 2^-k
+   * -
+     -
+     - 7:4
+     - ``ESN0_BLOCK_LOG2``
+     - 0
+     - L
+     - Es/N0 block of 2^(k + 6) symbols
+   * - 0x1C0, 0x1C4
+     - ``SEQ_NOMINAL_LO``, ``_HI``
+     - 31:0
+     - ``NOMINAL``
+     - 0
+     - L
+     - Predicted carrier, NCO frequency units, and the sweep centre
+   * - 0x1C8
+     - ``SEQ_NOMINAL_RATE``
+     - 31:0
+     - ``NOMINAL_RATE``
+     - 0
+     - L
+     - Predicted rate, NCO rate units, signed
+   * - 0x1CC
+     - ``SEQ_SWEEP_STEP``
+     - 31:0
+     - ``SWEEP_STEP``
+     - 0
+     - L
+     - Sweep step, bits 63:32 of a 48.16 frequency word, so one LSB is
+       2^16 NCO frequency units (0.1397 Hz)
+   * - 0x1D0
+     - ``SEQ_SWEEP``
+     - 7:0
+     - ``SWEEP_STEPS``
+     - 00
+     - L
+     - Steps on each side of the centre
+   * - 0x1D4
+     - ``SEQ_PULL_IN``
+     - 15:0
+     - ``FLL_TIMEOUT``
+     - 0400
+     - L
+     - PULL_IN wait, FLL updates (``BE_CLOCKS`` each)
+   * -
+     -
+     - 31:16
+     - ``TIMING_SETTLE``
+     - 0040
+     - L
+     - Symbols (``SYMBOL_CLOCKS`` each) before the timing loop counts as
+       settled
+   * - 0x1D8
+     - ``SEQ_TIMEOUT``
+     - 15:0
+     - ``LOCK_TIMEOUT``
+     - 0400
+     - L
+     - LOCK wait, symbols
+   * -
+     -
+     - 31:16
+     - ``HOLD_TIMEOUT``
+     - 0400
+     - L
+     - HOLD wait, symbols
+   * - 0x1E0
+     - ``OUT_PACKET``
+     - 10:0
+     - ``PACKET_SYMBOLS``
+     - 100
+     - L
+     - Symbols per packet N, 64 to 1024, latched at packet open
+   * -
+     -
+     - 19:16
+     - ``SOFT_SHIFT``
+     - 0
+     - L
+     - Soft value = on-time component >> k, rounded and saturated
+   * -
+     -
+     - 24
+     - ``SYMBOL_ENABLE``
+     - 1
+     - L
+     - Symbol packets
+   * -
+     -
+     - 25
+     - ``STATUS_ENABLE``
+     - 1
+     - L
+     - Status packets
+   * -
+     -
+     - 26
+     - ``EVENT_ENABLE``
+     - 1
+     - L
+     - Event packets
+   * - 0x1E4
+     - ``OUT_STATUS_INTERVAL``
+     - 31:0
+     - ``STATUS_INTERVAL``
+     - 0
+     - L
+     - Symbols between status packets, 0 turns them off
+   * - 0x200 + 4k
+     - ``MF_COEFk``
+     - 17:0
+     - ``MF_COEF[k]``
+     - see below
+     - R
+     - Matched-filter tap h[k], k = 0 to 32, signed Q1.17
+   * - 0x300 + 4k
+     - ``BE_REk``
+     - 17:0
+     - ``BE_RE[k]``
+     - 0
+     - R
+     - Upper band-edge tap k, real part, signed Q1.17
+   * - 0x400 + 4k
+     - ``BE_IMk``
+     - 17:0
+     - ``BE_IM[k]``
+     - 0
+     - R
+     - Upper band-edge tap k, imaginary part, signed Q1.17
+
+At reset the matched filter is a pure delay (h[32] = 1FFFF, the others zero)
+and the chain is set for 1 Msym/s at 6 samples a symbol: R = 50, H = 0,
+fs_mf = 6 MSPS, W = 1/3 and 1/W = 3.
+
+Demodulator requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - COMMIT access clock equal to a symbol boundary
+     - The boundary applies only a live set that was pending before it. The
+       new set waits for the next boundary.
+   * - Two accepted COMMITs before a boundary
+     - The later live set replaces the earlier one whole.
+   * - COMMIT access clock equal to a loop's NCO write
+     - A live commit changes no owner, so the write passes. A restart commit
+       lets the write through only when it reaches the steering before the
+       sequencer has entered PULL_IN and the loops are cleared. The first
+       loop write after that is computed from the reloaded NCO values.
+   * - Restart commit inside an open symbol packet
+     - ``close`` rises in the clock after the access clock. The output unit
+       closes the packet with the symbols it holds and a header that carries
+       their count. The restart is applied in the first clock with
+       ``packet_open`` low, and its fields are in use in the clock after it,
+       at most 2,050 clocks after the access clock.
+   * - Accepted COMMIT while a restart waits
+     - The new set replaces the waiting one whole and is still applied as a
+       restart. A refused COMMIT changes nothing.
+   * - ``ENABLE`` cleared inside an open symbol packet
+     - The sequencer is in IDLE from the second clock after the access
+       clock. The output unit closes the packet when it sees ``enable`` low,
+       as :doc:`tlm_output` gives.
+   * - ``ENABLE`` cleared in the same clock as a sequencer event, a timeout
+       or an applied restart
+     - IDLE wins.
+   * - Applied restart in the same clock as a sequencer event
+     - PULL_IN with cause ``RESTART`` wins.
+   * - ``ENABLE`` set while a restart waits
+     - The sequencer leaves IDLE as usual, and the restart, once applied,
+       sends it back to PULL_IN.
+   * - Flag event and W1C clear of that flag in one clock
+     - The flag stays set.
+   * - Host NCO values while the host is not the owner
+     - Not loaded. The sweep centre still follows the active nominal values
+       from the next entry to PULL_IN from IDLE.
+   * - NCO write by a unit that is not the owner
+     - Dropped. The owner is judged in the clock in which the write reaches
+       the steering.
+   * - ``NCO_FREQ_HI`` or ``TIME_TICKS`` read without the ``_LO`` read first
+     - Returns the value captured at the last ``NCO_FREQ_LO`` or
+       ``TIME_SECONDS`` read.
+   * - Write to a configuration register between an accepted COMMIT and the
+       boundary that applies it
+     - Changes only the shadow set.
