@@ -1,0 +1,223 @@
+// Legality checks on the telemetry shadow set, two register stages. The first
+// stage does the range compares and the leading-one detections, the second
+// compares the leading ones with their bounds and registers one fail bit per
+// check. Only compares are used, so every stage stays short.
+module mbt_tlm_commit_check
+  import mbt_pkg::*;
+  import mbt_tlm_pkg::*;
+  import mbt_tlm_reg_pkg::*;
+  import mbt_ctrl_tables_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // The checks read some fields of each set only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tlm_front_cfg_t front_i,
+    input tlm_demod_cfg_t demod_i,
+    input tlm_seq_cfg_t   seq_i,
+    input tlm_out_cfg_t   out_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [TLM_COMMIT_CHECKS-1:0] fail_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned COEFS = 7;
+  localparam int unsigned LEAD_W = 5;
+  localparam int unsigned SHIFT_W = 6;
+
+  localparam int COEF_BOUND[COEFS] = '{
+      TLM_TIMING_KP_LOG2_MAX,
+      TLM_TIMING_KI_LOG2_MAX,
+      TLM_FLL_C1_LOG2_MAX,
+      TLM_FLL_C2_LOG2_MAX,
+      TLM_COSTAS_C1_LOG2_MAX,
+      TLM_COSTAS_C2_LOG2_MAX,
+      TLM_COSTAS_C3_LOG2_MAX
+  };
+
+  // Least R for each H, so that R x 2^H >= 38
+  localparam logic [CIC_RATIO_W-1:0] MF_RATIO_MIN[8] = '{
+      10'd38,
+      10'd19,
+      10'd10,
+      10'd5,
+      10'd3,
+      10'd2,
+      10'd1,
+      10'd1
+  };
+
+  function automatic logic [LEAD_W-1:0] leading_one(logic [31:0] value);
+    logic [LEAD_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) begin
+        position = LEAD_W'(i);
+      end
+    end
+    return position;
+  endfunction
+
+  // Coefficients in check order
+  loop_coef_t coef[COEFS];
+
+  assign coef[0] = demod_i.timing.kp;
+  assign coef[1] = demod_i.timing.ki;
+  assign coef[2] = demod_i.carrier.fll_c1;
+  assign coef[3] = demod_i.carrier.fll_c2;
+  assign coef[4] = demod_i.carrier.costas_c1;
+  assign coef[5] = demod_i.carrier.costas_c2;
+  assign coef[6] = demod_i.carrier.costas_c3;
+
+  // Stage 1
+  logic                                ratio_ok_q;
+  logic                                hb_ok_q;
+  logic                                mf_rate_ok_q;
+  logic        [      CIC_RATIO_W-1:0] cic_ratio_q;
+  logic        [CIC_RATIO_LIMIT_W-1:0] cic_limit_q;
+  logic                                step_ok_q;
+  logic                                recip_ok_q;
+  logic                                clocks_ok_q;
+  logic                                upper_lt_q;
+  logic                                upper_eq_q;
+  logic                                lower_lt_q;
+  logic                                packet_ok_q;
+  logic                                timing_order_ok_q;
+  logic                                lock_order_ok_q;
+  logic                                agc_order_ok_q;
+  logic                                alarm_order_ok_q;
+  logic                                sweep_zero_q;
+  logic        [           LEAD_W-1:0] sweep_step_lead_q;
+  logic        [                  2:0] sweep_steps_lead_q;
+  logic        [            COEFS-1:0] coef_negative_q;
+  logic        [            COEFS-1:0] coef_zero_q;
+  logic        [           LEAD_W-1:0] coef_lead_q          [COEFS];
+  logic        [          SHIFT_W-1:0] coef_shift_q         [COEFS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_ok_q         <= 1'b1;
+      hb_ok_q            <= 1'b1;
+      mf_rate_ok_q       <= 1'b1;
+      cic_ratio_q        <= TLM_RESET_CIC_RATIO;
+      cic_limit_q        <= CIC_RATIO_LIMIT[TLM_RESET_CIC_SHIFT];
+      step_ok_q          <= 1'b1;
+      recip_ok_q         <= 1'b1;
+      clocks_ok_q        <= 1'b1;
+      upper_lt_q         <= 1'b1;
+      upper_eq_q         <= 1'b0;
+      lower_lt_q         <= 1'b0;
+      packet_ok_q        <= 1'b1;
+      timing_order_ok_q  <= 1'b1;
+      lock_order_ok_q    <= 1'b1;
+      agc_order_ok_q     <= 1'b1;
+      alarm_order_ok_q   <= 1'b1;
+      sweep_zero_q       <= 1'b1;
+      sweep_step_lead_q  <= '0;
+      sweep_steps_lead_q <= '0;
+      coef_negative_q    <= '0;
+      coef_zero_q        <= '1;
+      for (int c = 0; c < COEFS; c++) begin
+        coef_lead_q[c]  <= '0;
+        coef_shift_q[c] <= '0;
+      end
+    end else begin
+      ratio_ok_q <= front_i.cic_ratio >= CIC_RATIO_W'(CIC_RATIO_MIN) &&
+          front_i.cic_ratio <= CIC_RATIO_W'(CIC_RATIO_MAX);
+      hb_ok_q <= front_i.hb_count <= HB_COUNT_W'(HB_MAX);
+      mf_rate_ok_q <= front_i.cic_ratio >= MF_RATIO_MIN[front_i.hb_count];
+      cic_ratio_q <= front_i.cic_ratio;
+      cic_limit_q <= CIC_RATIO_LIMIT[front_i.cic_shift];
+
+      step_ok_q <= demod_i.timing.step >= TLM_STEP_MIN && demod_i.timing.step <= TLM_STEP_MAX;
+      recip_ok_q <= demod_i.timing.step_recip >= TLM_STEP_RECIP_MIN &&
+          demod_i.timing.step_recip <= TLM_STEP_RECIP_MAX;
+      clocks_ok_q <= demod_i.carrier.symbol_clocks >= TLM_SYMBOL_CLOCKS_MIN &&
+          demod_i.carrier.symbol_clocks <= TLM_SYMBOL_CLOCKS_MAX &&
+          demod_i.carrier.be_clocks != '0;
+
+      // Limits compared as two 32-bit halves
+      upper_lt_q <= $signed(front_i.limit_lo[63:32]) < $signed(front_i.limit_hi[63:32]);
+      upper_eq_q <= front_i.limit_lo[63:32] == front_i.limit_hi[63:32];
+      lower_lt_q <= front_i.limit_lo[31:0] < front_i.limit_hi[31:0];
+
+      packet_ok_q <= out_i.packet_symbols >= PACKET_COUNT_W'(PACKET_SYMBOLS_MIN) &&
+          out_i.packet_symbols <= PACKET_COUNT_W'(PACKET_SYMBOLS_MAX);
+
+      // Orders
+      timing_order_ok_q <= demod_i.timing.int_flag <= demod_i.timing.int_limit &&
+          demod_i.timing.int_limit <= demod_i.timing.prop_limit;
+      lock_order_ok_q <= $signed(demod_i.lock.unlock_thresh) <= $signed(demod_i.lock.lock_thresh);
+      agc_order_ok_q <= demod_i.agc.gain_init <= demod_i.agc.gain_max;
+      alarm_order_ok_q <= demod_i.carrier.conv_thresh < demod_i.carrier.alarm_thresh;
+
+      // Sweep span by leading ones
+      sweep_zero_q       <= seq_i.sweep_steps == '0 || seq_i.sweep_step == '0;
+      sweep_step_lead_q  <= leading_one(seq_i.sweep_step);
+      sweep_steps_lead_q <= 3'(leading_one(32'(seq_i.sweep_steps)));
+
+      // Loop coefficients, mantissa in bits 31:6 and shift in 5:0
+      for (int c = 0; c < COEFS; c++) begin
+        coef_negative_q[c] <= coef[c][LOOP_COEF_W-1];
+        coef_zero_q[c]     <= coef[c][LOOP_COEF_W-1:SHIFT_W] == '0;
+        coef_lead_q[c]     <= leading_one(32'(coef[c][LOOP_COEF_W-2:SHIFT_W]));
+        coef_shift_q[c]    <= coef[c][SHIFT_W-1:0];
+      end
+    end
+  end
+
+  // Stage 2
+  logic [COEFS-1:0] coef_ok;
+  logic [TLM_COMMIT_CHECKS-1:0] fail;
+  logic [TLM_COMMIT_CHECKS-1:0] fail_q;
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      coef_ok[c] = !coef_negative_q[c] && (coef_zero_q[c] ||
+          $signed({2'b00, coef_lead_q[c]}) - $signed({1'b0, coef_shift_q[c]}) <=
+          $signed(7'(COEF_BOUND[c])));
+    end
+  end
+
+  always_comb begin
+    fail = '0;
+    fail[TLM_CHECK_RATIO] = !ratio_ok_q;
+    fail[TLM_CHECK_HB] = !hb_ok_q;
+    fail[TLM_CHECK_MF_RATE] = !mf_rate_ok_q;
+    fail[TLM_CHECK_CIC_SHIFT] = CIC_RATIO_LIMIT_W'(cic_ratio_q) > cic_limit_q;
+    fail[TLM_CHECK_STEP] = !step_ok_q;
+    fail[TLM_CHECK_STEP_RECIP] = !recip_ok_q;
+    fail[TLM_CHECK_CLOCKS] = !clocks_ok_q;
+    fail[TLM_CHECK_LIMITS] = !(upper_lt_q || (upper_eq_q && lower_lt_q));
+    fail[TLM_CHECK_PACKET] = !packet_ok_q;
+    fail[TLM_CHECK_TIMING_LOOP] = !(coef_ok[0] && coef_ok[1]);
+    fail[TLM_CHECK_FLL_LOOP] = !(coef_ok[2] && coef_ok[3]);
+    fail[TLM_CHECK_COSTAS_LOOP] = !(coef_ok[4] && coef_ok[5] && coef_ok[6]);
+    fail[TLM_CHECK_TIMING_ORDER] = !timing_order_ok_q;
+    fail[TLM_CHECK_LOCK_ORDER] = !lock_order_ok_q;
+    fail[TLM_CHECK_AGC_ORDER] = !agc_order_ok_q;
+    fail[TLM_CHECK_ALARM_ORDER] = !alarm_order_ok_q;
+    fail[TLM_CHECK_SWEEP] = !sweep_zero_q &&
+        ({1'b0, sweep_step_lead_q} + {3'b000, sweep_steps_lead_q}) >
+        6'(TLM_SWEEP_SPAN_LOG2_MAX);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= '0;
+    end else begin
+      fail_q <= fail;
+    end
+  end
+
+  assign fail_o = fail_q;
+
+  `MBT_ASSERT_KNOWN(fail_known_a, fail_q, clk_i, rst_ni)
+  `MBT_ASSERT(ratio_stage_agrees_a, ratio_ok_q == (cic_ratio_q >= CIC_RATIO_W'(CIC_RATIO_MIN) &&
+              cic_ratio_q <= CIC_RATIO_W'(CIC_RATIO_MAX)), clk_i, rst_ni)
+  `MBT_ASSERT(stage_two_follows_a, fail_q == $past(fail), clk_i, rst_ni)
+
+endmodule
