@@ -1838,8 +1838,10 @@ symbol packet with the symbols it holds and opens no new one while
 ``close`` is high. In the first clock in which ``close`` is high and the
 output unit's ``packet_open`` is low, the restart is applied: in the next
 clock the restart fields and the pending live fields reach the units
-together, with a one-clock flush pulse to the front end, the decimation chain,
-the demodulator and the output unit, and ``close`` falls. With no packet
+together, with a one-clock flush pulse to the front end, the decimation chain
+and the sequencer, and ``close`` falls. The sequencer clears the loops of the
+demodulator as it enters PULL_IN, or at the next ``ENABLE`` when it is in
+IDLE. With no packet
 open, the restart fields are therefore in use from the second clock after the
 access clock. The output unit closes a packet within ``TLM_CLOSE_BOUND``
 (2,048) clocks (see :doc:`tlm_output`), so a restart commit takes effect at
@@ -2161,29 +2163,30 @@ the first such read.
      - Timing integrator past ``INT_FLAG``, live
    * -
      -
-     - 16
+     - 14
      - ``LIVE_PENDING``
      - 0
      - A committed live set waits for a symbol boundary
    * -
      -
-     - 17
+     - 15
      - ``RESTART_PENDING``
      - 0
      - A restart commit waits for the open packet to close
    * -
      -
-     - 23:20
+     - 19:16
      - ``CAUSE``
      - 0
      - Cause of the last sequencer transition (table in
        :doc:`tlm_control`)
    * -
      -
-     - 31:24
+     - 31:23
      - ``SWEEP_INDEX``
-     - 00
-     - Sweep step in use, 0 is the centre (see :doc:`tlm_control`)
+     - 000
+     - Sweep step in use, 0 to 510, 0 is the centre (see
+       :doc:`tlm_control`)
    * - 0x014
      - ``FLAGS``
      - 22:0

@@ -27,7 +27,7 @@ module mbt_tlm_regs
     input tlm_owner_e       owner_i,
     input tlm_cause_e       cause_i,
     input logic             settled_i,
-    input logic       [7:0] sweep_index_i,
+    input logic       [8:0] sweep_index_i,
     input logic             lock_lost_i,
 
     // Unit status
@@ -168,10 +168,10 @@ module mbt_tlm_regs
           read_word[11]    = demod_status_i.carrier_locked;
           read_word[12]    = demod_status_i.be_alarm;
           read_word[13]    = demod_status_i.timing_flag;
-          read_word[16]    = live_pending;
-          read_word[17]    = restart_pending;
-          read_word[23:20] = cause_i;
-          read_word[31:24] = sweep_index_i;
+          read_word[14]    = live_pending;
+          read_word[15]    = restart_pending;
+          read_word[19:16] = cause_i;
+          read_word[31:23] = sweep_index_i;
           read_only        = 1'b1;
         end
         TLM_ADDR_FLAGS: read_word[TLM_FLAGS-1:0] = flags_q;
