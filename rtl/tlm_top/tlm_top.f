@@ -1,0 +1,1 @@
+mbt_tlm_top.sv
