@@ -1909,17 +1909,17 @@ in the receiver's checks. A loop coefficient holds a signed mantissa m in bits
      - 64 <= ``PACKET_SYMBOLS`` <= 1024
    * - 9
      - ``TIMING_LOOP``
-     - ``KP`` and ``KI`` each pass the coefficient rule below with the bounds
-       ``TLM_TIMING_KP_LOG2_MAX`` and ``TLM_TIMING_KI_LOG2_MAX``
+     - ``KP`` and ``KI`` each have 0 < m < 2^(s + 38 - T), where T is
+       ``TARGET[15:8]`` + 1
    * - 10
      - ``FLL_LOOP``
-     - ``FLL_C1`` and ``FLL_C2`` pass the rule with ``TLM_FLL_C1_LOG2_MAX``
-       and ``TLM_FLL_C2_LOG2_MAX``
+     - m >= 0 for ``FLL_C1`` and ``FLL_C2``, and the product rule below holds
+       for each
    * - 11
      - ``COSTAS_LOOP``
-     - ``COSTAS_C1``, ``COSTAS_C2`` and ``COSTAS_C3`` pass the rule with
-       ``TLM_COSTAS_C1_LOG2_MAX`` to ``TLM_COSTAS_C3_LOG2_MAX``.
-       ``COSTAS_C3`` is checked whatever ``THIRD_ORDER`` holds.
+     - m >= 0 for ``COSTAS_C1``, ``COSTAS_C2`` and ``COSTAS_C3``, and the
+       product rule below holds for each. ``COSTAS_C3`` is checked whatever
+       ``THIRD_ORDER`` holds.
    * - 12
      - ``TIMING_ORDER``
      - ``INT_FLAG`` <= ``INT_LIMIT`` <= ``PROP_LIMIT``
@@ -1937,31 +1937,52 @@ in the receiver's checks. A loop coefficient holds a signed mantissa m in bits
      - ``SWEEP_STEPS`` is 0, or ``SWEEP_STEP`` is 0, or
        lg(``SWEEP_STEPS``) + lg(``SWEEP_STEP``) <= 29
 
-The coefficient rule passes when m = 0, and when m > 0 and lg(m) - s is at
-most the coefficient's bound. A negative mantissa always fails. Replacing m
-by its leading one can only make the value smaller, so a coefficient up to
-twice its bound can pass. The bounds are the stability limits of
-:doc:`tlm_sync` and :doc:`tlm_carrier` and are listed here.
+The loop rules are the stability bounds of :doc:`tlm_sync` and
+:doc:`tlm_carrier`. The timing rule is exact. The carrier rules bound a
+product of the mantissa with the symbol clocks N (``SYMBOL_CLOCKS``) and the
+band-edge clocks F (``BE_CLOCKS``), and a zero mantissa always passes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 30 70
 
-   * - Bound
-     - Value
-     - Coefficients
-   * - ``TLM_TIMING_KP_LOG2_MAX``, ``TLM_TIMING_KI_LOG2_MAX``
-     - 24, 24
-     - ``KP``, ``KI``
-   * - ``TLM_FLL_C1_LOG2_MAX``, ``TLM_FLL_C2_LOG2_MAX``
-     - 24, 24
-     - ``FLL_C1``, ``FLL_C2``
-   * - ``TLM_COSTAS_C1_LOG2_MAX`` to ``TLM_COSTAS_C3_LOG2_MAX``
-     - 24, 24, 24
-     - ``COSTAS_C1`` to ``COSTAS_C3``
+   * - Coefficient
+     - Legal when
+   * - ``COSTAS_C1``
+     - m x N <= 2^(19 + s)
+   * - ``COSTAS_C2``
+     - m x N <= 2^(13 + s)
+   * - ``COSTAS_C3``
+     - m x N^2 <= 2^(21 + s)
+   * - ``FLL_C1``
+     - m x N <= 2^(43 - b + s)
+   * - ``FLL_C2``
+     - m x N x F <= 2^(53 - b + s)
 
-Note that with a bound of 24 only the sign is tested, since lg(m) is at most
-24 for a 26-bit signed mantissa.
+Here b is ``TARGET[15:8]`` - 8, or 0 when that is negative. It is an upper
+bound of the log2 of the band-edge slope at the AGC target for the steepest
+slope of :doc:`tlm_sync` (1.09 at roll-off 0.2 and 8 samples a symbol), so
+the FLL rules are at least as strict as the carrier page asks. The register
+file compares the products without a multiplier, as sums of upper bounds of
+their logarithms. For each positive factor x with leading one at bit e, let i
+be the six bits of x below the leading one, plus one if any lower bit is set,
+and
+
+.. code-block:: text
+
+   L(x) = 64 e + ceil(64 log2(1 + i / 64))        (an upper bound of 64 log2 x)
+
+A rule passes when the sum of L over its factors (with L(N) twice for
+``COSTAS_C3``) is at most 64 times the exponent on the right. L(0) is 0. The
+sum is never below 64 log2 of the product, so a set above a bound is always
+refused. L exceeds 64 log2 x by at most 0.034 x 64, so a set can be refused
+when its product lies within 4.8% (two factors) or 7.3% (three factors) below
+the bound. The designs of the carrier page's procedure stay more than 15%
+below their bounds. For example, N = 600 and k1 = 0.02144 (third-order loop,
+Bn T = 0.01, loop delay of 8 symbols) give c1 = 599.5, written as m =
+19,644,608 and s = 15 (``COSTAS_C1`` = 4AF0300F). Then L(m) + L(N) = 2,142
+against 64 x 34 = 2,176, and the coefficient passes, with its product at 69%
+of the bound.
 
 The ``SWEEP`` check keeps the largest sweep offset, ``SWEEP_STEPS`` x
 ``SWEEP_STEP`` x 2^32 as a 64-bit frequency word, below 2^63, so that no
@@ -2490,7 +2511,7 @@ The class column gives R for restart and L for live.
      - ``AGC_TARGET``
      - 15:0
      - ``TARGET``
-     - 0000
+     - 1A00
      - L
      - Matched-filter output power, log2 Q8.8
    * -
@@ -2539,14 +2560,14 @@ The class column gives R for restart and L for live.
      - ``TIM_KP``
      - 31:0
      - ``KP``
-     - 0
+     - 7B317DD0
      - L
      - Timing proportional gain
    * - 0x15C
      - ``TIM_KI``
      - 31:0
      - ``KI``
-     - 0
+     - 691FFE16
      - L
      - Timing integral gain
    * - 0x160
@@ -2849,7 +2870,9 @@ The class column gives R for restart and L for live.
 
 At reset the matched filter is a pure delay (h[32] = 1FFFF, the others zero)
 and the chain is set for 1 Msym/s at 6 samples a symbol: R = 50, H = 0,
-fs_mf = 6 MSPS, W = 1/3 and 1/W = 3.
+fs_mf = 6 MSPS, W = 1/3 and 1/W = 3. The timing gains are the bilinear design
+of :doc:`tlm_sync` for roll-off 0.35, an AGC target of 26.0, Bn Ts = 0.01 and
+this W (kp = 492.8, ki = 6.570), and the carrier coefficients are zero.
 
 Demodulator requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

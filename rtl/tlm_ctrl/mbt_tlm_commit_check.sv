@@ -1,12 +1,15 @@
 // Legality checks on the telemetry shadow set, two register stages. The first
 // stage does the range compares and the leading-one detections, the second
-// compares the leading ones with their bounds and registers one fail bit per
-// check. Only compares are used, so every stage stays short.
+// compares with the bounds and registers one fail bit per check. The loop
+// rules bound products of a coefficient with the symbol and band-edge clocks,
+// which we compare as sums of upper bounds of their log2 in 1/64 units, so no
+// multiplier is needed and a set above a bound is never accepted.
 module mbt_tlm_commit_check
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
   import mbt_tlm_reg_pkg::*;
   import mbt_ctrl_tables_pkg::*;
+  import mbt_tlm_ctrl_tables_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -28,15 +31,17 @@ module mbt_tlm_commit_check
   localparam int unsigned LEAD_W = 5;
   localparam int unsigned SHIFT_W = 6;
 
-  localparam int COEF_BOUND[COEFS] = '{
-      TLM_TIMING_KP_LOG2_MAX,
-      TLM_TIMING_KI_LOG2_MAX,
-      TLM_FLL_C1_LOG2_MAX,
-      TLM_FLL_C2_LOG2_MAX,
-      TLM_COSTAS_C1_LOG2_MAX,
-      TLM_COSTAS_C2_LOG2_MAX,
-      TLM_COSTAS_C3_LOG2_MAX
-  };
+  localparam int unsigned INDEX_W = LOG_FRACTION_BITS + 1;
+  localparam int unsigned LOG_W = 15;
+  localparam int unsigned TIMING_KP = 0;
+  localparam int unsigned TIMING_KI = 1;
+  localparam int unsigned FLL_C1 = 2;
+  localparam int unsigned FLL_C2 = 3;
+  localparam int unsigned COSTAS_C1 = 4;
+  localparam int unsigned COSTAS_C2 = 5;
+  localparam int unsigned COSTAS_C3 = 6;
+
+  typedef logic signed [LOG_W-1:0] log_t;
 
   // Least R for each H, so that R x 2^H >= 38
   localparam logic [CIC_RATIO_W-1:0] MF_RATIO_MIN[8] = '{
@@ -59,6 +64,19 @@ module mbt_tlm_commit_check
       end
     end
     return position;
+  endfunction
+
+  // Six bits below the leading one, plus one when any bit below them is set
+  function automatic logic [INDEX_W-1:0] log_index(logic [31:0] value, logic [LEAD_W-1:0] lead);
+    logic [30:0] aligned;
+    aligned = 31'(value << (5'd31 - lead));
+    return INDEX_W'(aligned[30:31-LOG_FRACTION_BITS]) +
+        INDEX_W'(aligned[30-LOG_FRACTION_BITS:0] != '0);
+  endfunction
+
+  // Upper bound of 64 log2(value), 0 for a zero value
+  function automatic log_t log_bound(logic [LEAD_W-1:0] lead, logic [INDEX_W-1:0] index);
+    return log_t'({lead, {LOG_FRACTION_BITS{1'b0}}}) + log_t'(LOG_CEILING[index]);
   endfunction
 
   // Coefficients in check order
@@ -95,7 +113,25 @@ module mbt_tlm_commit_check
   logic        [            COEFS-1:0] coef_negative_q;
   logic        [            COEFS-1:0] coef_zero_q;
   logic        [           LEAD_W-1:0] coef_lead_q          [COEFS];
+  logic        [          INDEX_W-1:0] coef_index_q         [COEFS];
   logic        [          SHIFT_W-1:0] coef_shift_q         [COEFS];
+  logic        [           LEAD_W-1:0] symbol_lead_q;
+  logic        [          INDEX_W-1:0] symbol_index_q;
+  logic        [           LEAD_W-1:0] be_lead_q;
+  logic        [          INDEX_W-1:0] be_index_q;
+  logic        [                  7:0] target_q;
+  logic        [           LEAD_W-1:0] coef_lead            [COEFS];
+  logic        [           LEAD_W-1:0] symbol_lead;
+  logic        [           LEAD_W-1:0] be_lead;
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      coef_lead[c] = leading_one(32'(coef[c][LOOP_COEF_W-2:SHIFT_W]));
+    end
+  end
+
+  assign symbol_lead = leading_one(32'(demod_i.carrier.symbol_clocks));
+  assign be_lead = leading_one(32'(demod_i.carrier.be_clocks));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,10 +156,18 @@ module mbt_tlm_commit_check
       sweep_steps_lead_q <= '0;
       coef_negative_q    <= '0;
       coef_zero_q        <= '1;
+      coef_zero_q[TIMING_KP] <= 1'b0;
+      coef_zero_q[TIMING_KI] <= 1'b0;
       for (int c = 0; c < COEFS; c++) begin
         coef_lead_q[c]  <= '0;
+        coef_index_q[c] <= '0;
         coef_shift_q[c] <= '0;
       end
+      symbol_lead_q      <= '0;
+      symbol_index_q     <= '0;
+      be_lead_q          <= '0;
+      be_index_q         <= '0;
+      target_q           <= '0;
     end else begin
       ratio_ok_q <= front_i.cic_ratio >= CIC_RATIO_W'(CIC_RATIO_MIN) &&
           front_i.cic_ratio <= CIC_RATIO_W'(CIC_RATIO_MAX);
@@ -163,9 +207,15 @@ module mbt_tlm_commit_check
       for (int c = 0; c < COEFS; c++) begin
         coef_negative_q[c] <= coef[c][LOOP_COEF_W-1];
         coef_zero_q[c]     <= coef[c][LOOP_COEF_W-1:SHIFT_W] == '0;
-        coef_lead_q[c]     <= leading_one(32'(coef[c][LOOP_COEF_W-2:SHIFT_W]));
+        coef_lead_q[c]     <= coef_lead[c];
+        coef_index_q[c]    <= log_index(32'(coef[c][LOOP_COEF_W-2:SHIFT_W]), coef_lead[c]);
         coef_shift_q[c]    <= coef[c][SHIFT_W-1:0];
       end
+      symbol_lead_q  <= symbol_lead;
+      symbol_index_q <= log_index(32'(demod_i.carrier.symbol_clocks), symbol_lead);
+      be_lead_q      <= be_lead;
+      be_index_q     <= log_index(32'(demod_i.carrier.be_clocks), be_lead);
+      target_q       <= demod_i.agc.target[15:8];
     end
   end
 
@@ -174,12 +224,48 @@ module mbt_tlm_commit_check
   logic [TLM_COMMIT_CHECKS-1:0] fail;
   logic [TLM_COMMIT_CHECKS-1:0] fail_q;
 
+  // Timing: 0 < m < 2^(s + 38 - T), T = target[15:8] + 1
+  // Costas and FLL: m >= 0 and m x clocks <= 2^(E + s), b = max(target[15:8] - 8, 0)
+  log_t symbol_log;
+  log_t be_log;
+  log_t coef_log[COEFS];
+  log_t band_edge_bits;
+
+  assign symbol_log = log_bound(symbol_lead_q, symbol_index_q);
+  assign be_log = log_bound(be_lead_q, be_index_q);
+  assign band_edge_bits = (target_q > 8'd8) ? log_t'(target_q) - log_t'(8) : '0;
+
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      coef_ok[c] = !coef_negative_q[c] && (coef_zero_q[c] ||
-          $signed({2'b00, coef_lead_q[c]}) - $signed({1'b0, coef_shift_q[c]}) <=
-          $signed(7'(COEF_BOUND[c])));
+      coef_log[c] = log_bound(coef_lead_q[c], coef_index_q[c]);
     end
+  end
+
+  function automatic log_t scaled(log_t exponent);
+    return exponent <<< LOG_FRACTION_BITS;
+  endfunction
+
+  always_comb begin
+    for (int c = TIMING_KP; c <= TIMING_KI; c++) begin
+      coef_ok[c] = !coef_negative_q[c] && !coef_zero_q[c] &&
+          log_t'(coef_lead_q[c]) + log_t'(target_q) + log_t'(1) <
+          log_t'(coef_shift_q[c]) + log_t'(38);
+    end
+    coef_ok[COSTAS_C1] = !coef_negative_q[COSTAS_C1] && (coef_zero_q[COSTAS_C1] ||
+        coef_log[COSTAS_C1] + symbol_log <=
+        scaled(log_t'(19) + log_t'(coef_shift_q[COSTAS_C1])));
+    coef_ok[COSTAS_C2] = !coef_negative_q[COSTAS_C2] && (coef_zero_q[COSTAS_C2] ||
+        coef_log[COSTAS_C2] + symbol_log <=
+        scaled(log_t'(13) + log_t'(coef_shift_q[COSTAS_C2])));
+    coef_ok[COSTAS_C3] = !coef_negative_q[COSTAS_C3] && (coef_zero_q[COSTAS_C3] ||
+        coef_log[COSTAS_C3] + symbol_log + symbol_log <=
+        scaled(log_t'(21) + log_t'(coef_shift_q[COSTAS_C3])));
+    coef_ok[FLL_C1] = !coef_negative_q[FLL_C1] && (coef_zero_q[FLL_C1] ||
+        coef_log[FLL_C1] + symbol_log <=
+        scaled(log_t'(43) - band_edge_bits + log_t'(coef_shift_q[FLL_C1])));
+    coef_ok[FLL_C2] = !coef_negative_q[FLL_C2] && (coef_zero_q[FLL_C2] ||
+        coef_log[FLL_C2] + symbol_log + be_log <=
+        scaled(log_t'(53) - band_edge_bits + log_t'(coef_shift_q[FLL_C2])));
   end
 
   always_comb begin
@@ -193,9 +279,10 @@ module mbt_tlm_commit_check
     fail[TLM_CHECK_CLOCKS] = !clocks_ok_q;
     fail[TLM_CHECK_LIMITS] = !(upper_lt_q || (upper_eq_q && lower_lt_q));
     fail[TLM_CHECK_PACKET] = !packet_ok_q;
-    fail[TLM_CHECK_TIMING_LOOP] = !(coef_ok[0] && coef_ok[1]);
-    fail[TLM_CHECK_FLL_LOOP] = !(coef_ok[2] && coef_ok[3]);
-    fail[TLM_CHECK_COSTAS_LOOP] = !(coef_ok[4] && coef_ok[5] && coef_ok[6]);
+    fail[TLM_CHECK_TIMING_LOOP] = !(coef_ok[TIMING_KP] && coef_ok[TIMING_KI]);
+    fail[TLM_CHECK_FLL_LOOP] = !(coef_ok[FLL_C1] && coef_ok[FLL_C2]);
+    fail[TLM_CHECK_COSTAS_LOOP] = !(coef_ok[COSTAS_C1] && coef_ok[COSTAS_C2] &&
+        coef_ok[COSTAS_C3]);
     fail[TLM_CHECK_TIMING_ORDER] = !timing_order_ok_q;
     fail[TLM_CHECK_LOCK_ORDER] = !lock_order_ok_q;
     fail[TLM_CHECK_AGC_ORDER] = !agc_order_ok_q;

@@ -66,6 +66,9 @@ module mbt_tlm_reg_config
     value.demod.filter.mf_coef[MF_UNIQUE-1] = TLM_RESET_MF_CENTRE;
     value.demod.timing.step             = TLM_RESET_STEP;
     value.demod.timing.step_recip       = TLM_RESET_STEP_RECIP;
+    value.demod.timing.kp               = TLM_RESET_KP;
+    value.demod.timing.ki               = TLM_RESET_KI;
+    value.demod.agc.target              = TLM_RESET_AGC_TARGET;
     value.demod.carrier.conv_dwell      = TLM_RESET_CONV_DWELL;
     value.demod.carrier.alarm_thresh    = TLM_RESET_ALARM_THRESH;
     value.demod.carrier.alarm_dwell     = TLM_RESET_ALARM_DWELL;

@@ -123,17 +123,6 @@ package mbt_tlm_reg_pkg;
   localparam logic [19:0] TLM_SYMBOL_CLOCKS_MAX = 20'd600_000;  // 1 ksym/s
   localparam int unsigned TLM_SWEEP_SPAN_LOG2_MAX = 29;
 
-  // Largest lg(m) - s of each loop coefficient m x 2^-s that the loop is
-  // stable with. The timing rule comes with the symbol-sync unit and the FLL
-  // and Costas rules with the carrier unit.
-  localparam int TLM_TIMING_KP_LOG2_MAX = 24;
-  localparam int TLM_TIMING_KI_LOG2_MAX = 24;
-  localparam int TLM_FLL_C1_LOG2_MAX = 24;
-  localparam int TLM_FLL_C2_LOG2_MAX = 24;
-  localparam int TLM_COSTAS_C1_LOG2_MAX = 24;
-  localparam int TLM_COSTAS_C2_LOG2_MAX = 24;
-  localparam int TLM_COSTAS_C3_LOG2_MAX = 24;
-
   // FLAGS bits
   localparam int unsigned TLM_FLAG_SAT_MIXER = 0;
   localparam int unsigned TLM_FLAG_SAT_CIC_COMB = 1;
@@ -172,6 +161,9 @@ package mbt_tlm_reg_pkg;
   localparam logic [COEF_W-1:0] TLM_RESET_MF_CENTRE = 18'h1FFFF;  // h[32]
   localparam logic [31:0] TLM_RESET_STEP = 32'h5555_5555;  // 1/3, 6 samples a symbol
   localparam logic [23:0] TLM_RESET_STEP_RECIP = 24'h60_0000;  // 3.0
+  localparam logic [15:0] TLM_RESET_AGC_TARGET = 16'h1A00;  // 26.0
+  localparam logic [31:0] TLM_RESET_KP = 32'h7B31_7DD0;  // 492.8
+  localparam logic [31:0] TLM_RESET_KI = 32'h691F_FE16;  // 6.570
   localparam logic [19:0] TLM_RESET_SYMBOL_CLOCKS = 20'd600;
   localparam logic [19:0] TLM_RESET_BE_CLOCKS = 20'd400;
   localparam logic [15:0] TLM_RESET_ALARM_THRESH = 16'hFFFF;
