@@ -183,7 +183,8 @@ The loops get these pulses of ``tlm_loop_ctrl_t``:
 
 The writes that ``load`` relies on have landed by then. IDLE waits
 ``TLM_NCO_SETTLE`` clocks after ``ENABLE`` for the host load, and SWEEP ends
-more than 16 clocks after its write. The assertions ``enable_to_idle_a``,
+10 clocks after its write leaves the sweep, which covers the two clocks of the
+steering and the four of the NCO status. The assertions ``enable_to_idle_a``,
 ``owner_per_state_a`` and ``one_owner_a`` in ``mbt_tlm_sequencer`` check the
 first rows and the owner table.
 
@@ -319,8 +320,8 @@ The write of step i is an add-mode write of both words:
 where ``nco_freq`` and ``nco_rate`` are the NCO status. The NCO then sits at
 the frame plus the offset and ramps at the frame rate, whatever the loops did
 in the last PULL_IN, and the Doppler ramp since ``ENABLE`` is kept. The sweep
-takes the status 8 clocks after the SWEEP entry, when every loop write that
-was inside the steering at the owner change has reached the NCO, and the
+takes the status 17 clocks after the SWEEP entry, long after every loop write
+that was inside the steering at the owner change has reached the NCO, and the
 status is 4 clocks old. The frequency of the write is thus off by the rate
 times about 4 clocks. The frame also stands still for 2 clocks of each
 step while its partial carries settle, so it falls behind the predicted
