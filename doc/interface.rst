@@ -1843,9 +1843,11 @@ and the sequencer, and ``close`` falls. The sequencer clears the loops of the
 demodulator as it enters PULL_IN, or at the next ``ENABLE`` when it is in
 IDLE. With no packet
 open, the restart fields are therefore in use from the second clock after the
-access clock. The output unit closes a packet within ``TLM_CLOSE_BOUND``
-(2,048) clocks (see :doc:`tlm_output`), so a restart commit takes effect at
-most 2,050 clocks after its access clock. If the sequencer is not in IDLE when
+access clock. The output unit closes the packet in the first clock with
+``close`` high and lowers ``packet_open`` within 16 clocks of that
+(``TLM_CLOSE_BOUND``, see :doc:`tlm_output`), so a restart commit takes effect
+at most 18 clocks after its access clock. A second accepted COMMIT that lands
+on the clock where the restart would be applied delays it by one clock. If the sequencer is not in IDLE when
 the restart is applied, it enters PULL_IN (see :doc:`tlm_control`).
 
 The time registers (``PPS_PERIOD`` to ``STATUS_REQUEST``) are not shadowed.
@@ -2898,7 +2900,7 @@ Demodulator requests that meet
        closes the packet with the symbols it holds and a header that carries
        their count. The restart is applied in the first clock with
        ``packet_open`` low, and its fields are in use in the clock after it,
-       at most 2,050 clocks after the access clock.
+       at most 18 clocks after the access clock.
    * - Accepted COMMIT while a restart waits
      - The new set replaces the waiting one whole and is still applied as a
        restart. A refused COMMIT changes nothing.

@@ -447,7 +447,7 @@ module mbt_tlm_reg_config
   `MBT_ASSERT_KNOWN(flush_known_a, flush_q, clk_i, rst_ni)
 `ifndef SYNTHESIS
   // The output unit closes a packet within its bound, so a restart waits no
-  // longer than that
+  // longer than that, and one clock more when a COMMIT lands on the apply clock
   logic [15:0] close_clocks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -460,7 +460,7 @@ module mbt_tlm_reg_config
     end
   end
 
-  `MBT_ASSERT(close_bounded_a, close_clocks_q <= 16'(TLM_CLOSE_BOUND), clk_i, rst_ni)
+  `MBT_ASSERT(close_bounded_a, close_clocks_q <= 16'(TLM_CLOSE_BOUND + 1), clk_i, rst_ni)
 `endif
 
   `MBT_COVER(restart_waited_c, close_o && packet_open_i, clk_i, rst_ni)

@@ -152,7 +152,7 @@ package mbt_tlm_reg_pkg;
   // Sequencer waits that have no register
   localparam int unsigned TLM_NCO_SETTLE = 16;  // clocks from a host or sweep write to the loop load
   localparam int unsigned TLM_SWEEP_CLOCKS = 32;  // length of a SWEEP visit
-  localparam int unsigned TLM_CLOSE_BOUND = 2048;  // clocks for the output unit to close a packet
+  localparam int unsigned TLM_CLOSE_BOUND = 16;  // clocks from a close request to packet_open low
 
   // Reset values
   localparam logic [CIC_RATIO_W-1:0] TLM_RESET_CIC_RATIO = 10'd50;
