@@ -8,7 +8,8 @@
 module mbt_pll_filter
   import mbt_pkg::*;
 #(
-    parameter int unsigned LOAD_LEAD = 34
+    parameter int unsigned LOAD_LEAD = 34,
+    parameter int unsigned DECIM_W   = 20
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -24,7 +25,7 @@ module mbt_pll_filter
     input  logic                         reload_i,
     input  nco_status_t                  nco_status_i,
     input  logic        [SUM_LOG2_W-1:0] sum_log2_i,
-    input  logic        [          19:0] loop_decim_i,
+    input  logic        [   DECIM_W-1:0] loop_decim_i,
     input  freq_t                        limit_lo_i,
     input  freq_t                        limit_hi_i,
     output nco_cmd_t                     nco_cmd_o,
