@@ -1,0 +1,86 @@
+// Carrier lock detector with thresholds, dwells and hysteresis
+//
+// The receiver's running average turns the cos(M phi) of each symbol into the
+// lock metric. Each new metric is tested once, and the state changes only
+// after a dwell of consecutive metrics on the far side of its threshold.
+module mbt_tlm_lock
+  import mbt_pkg::*;
+  import mbt_tlm_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  tlm_lock_cfg_t      cfg_i,
+    input  logic               run_i,
+    input  logic               clear_i,
+    input  logic               update_i,
+    input  logic signed [15:0] cos_i,
+    output logic signed [15:0] metric_o,
+    output logic               locked_o
+);
+
+  `include "mbt_assert.svh"
+
+  localparam int unsigned METRIC_DELAY = 3;
+
+  logic unused_locked;
+
+  mbt_lock_detect u_average (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .update_i       (update_i && run_i),
+      .cos_i          (cos_i),
+      .avg_shift_i    (cfg_i.avg_shift),
+      .lock_thresh_i  (cfg_i.lock_thresh),
+      .unlock_thresh_i(cfg_i.unlock_thresh),
+      .metric_o       (metric_o),
+      .locked_o       (unused_locked)
+  );
+
+  logic [3:0] unused_esn0_block;
+  assign unused_esn0_block = cfg_i.esn0_block_log2;
+
+  // Dwells
+  logic [METRIC_DELAY-1:0] test_q;
+  logic [            15:0] count_q;
+  logic [            15:0] lock_dwell;
+  logic [            15:0] unlock_dwell;
+  logic                    beyond;
+
+  assign lock_dwell   = (cfg_i.lock_dwell == '0) ? 16'd1 : cfg_i.lock_dwell;
+  assign unlock_dwell = (cfg_i.unlock_dwell == '0) ? 16'd1 : cfg_i.unlock_dwell;
+  assign beyond = locked_o ? metric_o < $signed(cfg_i.unlock_thresh)
+                           : metric_o >= $signed(cfg_i.lock_thresh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q   <= '0;
+      count_q  <= '0;
+      locked_o <= 1'b0;
+    end else if (clear_i) begin
+      test_q   <= '0;
+      count_q  <= '0;
+      locked_o <= 1'b0;
+    end else begin
+      test_q <= {test_q[METRIC_DELAY-2:0], update_i && run_i};
+      if (test_q[METRIC_DELAY-1]) begin
+        if (!beyond) begin
+          count_q <= '0;
+        end else if (count_q + 16'd1 >= (locked_o ? unlock_dwell : lock_dwell)) begin
+          count_q  <= '0;
+          locked_o <= !locked_o;
+        end else begin
+          count_q <= count_q + 16'd1;
+        end
+      end
+    end
+  end
+
+  `MBT_ASSERT_KNOWN(locked_known_a, locked_o, clk_i, rst_ni)
+  `MBT_ASSERT(change_on_test_a, (locked_o != $past(locked_o)) |-> $past(test_q[METRIC_DELAY-1] || clear_i),
+              clk_i, rst_ni)
+  `MBT_ASSERT(update_spacing_a, (update_i && run_i) |-> test_q == '0, clk_i, rst_ni)
+  `MBT_COVER(lock_c, !locked_o ##1 locked_o, clk_i, rst_ni)
+  `MBT_COVER(unlock_c, locked_o ##1 !locked_o, clk_i, rst_ni)
+
+endmodule
