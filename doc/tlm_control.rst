@@ -179,7 +179,9 @@ The loops get these pulses of ``tlm_loop_ctrl_t``:
        frequency and rate that the host, the sweep or HOLD left
    * - ``handover``
      - First clock of LOCK entered from PULL_IN. A LOCK entered from HOLD
-       keeps the loop state, whose handover is over.
+       gets no pulse and keeps the loop state. The carrier unit clears its
+       handover count while ``costas`` is low, so it counts the handover again
+       there (see :doc:`tlm_carrier`).
 
 The writes that ``load`` relies on have landed by then. IDLE waits
 ``TLM_NCO_SETTLE`` clocks after ``ENABLE`` for the host load, and SWEEP ends
