@@ -197,6 +197,14 @@ def cases(rng):
         mantissa = min((2 ** (exponent + shift)) // product + rng.randint(-1, 1), 2 ** 25 - 1)
         case[name] = (max(mantissa, 0) << 6 | shift) & 0xFFFFFFFF
         out.append(case)
+    # Timing gains one unit either side of 2^(s + 38 - T)
+    for _ in range(20):
+        case = legal(rng)
+        limit = 38 - ((case["target"] >> 8) + 1)
+        shift = rng.randint(0, 24 - limit)
+        mantissa = 2 ** (shift + limit) - rng.randint(0, 1)
+        case[rng.choice(["kp", "ki"])] = mantissa << 6 | shift
+        out.append(case)
     # Random sets with several fields off at once
     for _ in range(60):
         case = legal(rng)
