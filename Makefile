@@ -3,7 +3,13 @@ SHELL := /bin/bash
 PYTHON ?= python3
 TOP := mbt_top
 FILELIST := rtl/mbt.f
-BENCHES := frontend decim track acq holdover holdover_ind meas output top
+
+# Telemetry demodulator, the second top level
+TLM_TOP := mbt_tlm_top
+TLM_FILELIST := rtl/tlm.f
+TLM_BENCHES := tlm_front tlm_sync tlm_output tlm_ctrl
+
+BENCHES := frontend decim track acq holdover holdover_ind meas output top $(TLM_BENCHES)
 
 # Units laid out one at a time, as unit:top:file lists (joined by +), outside CI
 LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_track:track \
@@ -16,17 +22,25 @@ LAYOUT_UNITS := frontend:mbt_frontend:frontend decim:mbt_decim:decim track:mbt_t
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-header test-long elab synth mutants mutants-assert mutants-equiv coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-verilator lint-slang lint-tlm synth-tlm test test-header test-long elab synth mutants mutants-assert mutants-equiv coverage formal formal-sim clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-tlm
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -F $(FILELIST) --top-module $(TOP)
 
 lint-slang:
 	slang --top $(TOP) -F $(FILELIST) --error-limit=50
+
+lint-tlm:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/tlm_waivers.vlt -F $(TLM_FILELIST) --top-module $(TLM_TOP)
+	slang --top $(TLM_TOP) -F $(TLM_FILELIST) --error-limit=50
+
+# Synthesis of the telemetry demodulator alone
+synth-tlm:
+	$(MAKE) synth TOP=$(TLM_TOP) FILELIST=$(TLM_FILELIST)
 
 # Every bench is built once, side by side, and all tests share one pool of jobs.
 # The builds carry line and branch counters, so make coverage reads this run.
@@ -36,6 +50,7 @@ test: test-header
 # Software register header against the register map that the top bench checks
 test-header:
 	$(PYTHON) dv/header/check_header.py
+	$(PYTHON) dv/header/check_tlm_header.py
 
 $(addprefix test-,$(BENCHES)): test-%:
 	$(PYTHON) dv/run.py $*
@@ -45,13 +60,14 @@ test-long:
 	$(PYTHON) dv/run.py track_long --timeout 5400
 	$(PYTHON) dv/run.py acq_long --timeout 3600
 
-FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums
+FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo
 
 # Harness testbenches in the simulator, as bench:seed[:parameter=value]
 FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2 axis_tx:3 \
     record_stream:1 record_stream:2 record_stream:3 sequencer:12 sequencer:14 \
     sequencer:1:SETTING_MAX=2 sequencer:3:SETTING_MAX=2 sequencer:1:SETTING_MAX=3 \
-    sequencer:3:SETTING_MAX=3
+    sequencer:3:SETTING_MAX=3 tlm_symbol_fifo:1 tlm_symbol_fifo:2 tlm_symbol_fifo:3 \
+    tlm_packet_life:1 tlm_packet_life:2 tlm_packet_life:3
 
 # Proofs run side by side and the harness testbenches after them. A proof that
 # fails, errs or is left undecided fails the target, as does a failed run.
