@@ -7,6 +7,7 @@ SYN_BUILD := build/syn
 # Structural checks: no latch, combinational loop, undriven or multiply driven net
 elab:
 	gatesyn lint --top $(TOP) --rules chip --no-latches -F $(FILELIST)
+	gatesyn lint --top $(TLM_TOP) --rules chip --no-latches -F $(TLM_FILELIST)
 
 # Synthesis at the slow corner: the whole design by default, or one unit
 # alone with UNIT=frontend (its top is mbt_<unit> unless TOP is given)
