@@ -323,7 +323,8 @@ Design procedure
    third order, and the FLL as the second order).
 4. Convert the gains to register values with the table above.
 
-The loop delay makes the matched wn fall as tau grows. For Bn T = 0.01:
+The loop delay makes the matched wn fall as tau grows. For Bn T = 0.01
+(figures of this section from ``dv/tlm_carrier/carrier_figures.py``):
 
 =====  =====================  =================================  ==============  ======================
 tau/T  Loop                   wn / analog wn                     k1 (g1)         k2 (g2), k3
@@ -470,17 +471,18 @@ floor in S4 adds a relative error of about ``2^19 / A^4`` to M4 for a symbol
 amplitude A, which is under 0.01 dB at 15 dB for A of 2^9 or more. The
 statistical error dominates. For ideal symbols, the M2M4 estimate over N
 symbols has these figures (mean error and the 95th percentile of the absolute
-error, both in dB, from 400 blocks of Gaussian noise and QPSK):
+error, both in dB, from 400 blocks of Gaussian noise and QPSK, printed by
+``dv/tlm_carrier/carrier_figures.py``):
 
 ======  ===============  ===============  ===============
 N       3 dB             8 dB             15 dB
 ======  ===============  ===============  ===============
-1024    -0.02, 0.83      0.01, 0.50       -0.01, 0.41
-4096    -0.01, 0.42      0.00, 0.24       0.00, 0.22
-16384   0.00, 0.19       0.00, 0.13       0.00, 0.10
+1024    0.01, 0.89       0.04, 0.50       0.00, 0.37
+4096    0.02, 0.40       0.00, 0.25       0.01, 0.21
+16384   -0.01, 0.21      0.00, 0.13       0.00, 0.09
 ======  ===============  ===============  ===============
 
-The bias is under 0.03 dB from 1,024 symbols up, so a block of 4,096 symbols
+The bias is under 0.05 dB from 1,024 symbols up, so a block of 4,096 symbols
 (``esn0_block_log2 = 6``) or more keeps 95% of the estimates within 0.5 dB from
 3 to 15 dB. Timing error and residual inter-symbol interference make the
 modulus vary and read as noise, so the estimate at 15 dB also depends on the
@@ -559,29 +561,63 @@ loop_rate          ``rho >>> 16`` (``rate_t``)
 Latency
 -------
 
-=====================================================  ==========================
-Path                                                   Clocks
-=====================================================  ==========================
-on-time symbol into the carrier to ``nco_cmd_o``       SYMBOL_TO_WRITE = 54
-``be_error.valid`` to ``nco_cmd_o``                    BE_TO_WRITE = 29
-update start to ``nco_cmd_o`` (``nco_status_i`` taken)  WRITE_DELAY = 28
-on-time symbol to the new ``lock_metric``              LOCK_METRIC_LATENCY = 29
-on-time symbol to the new ``carrier_locked``           LOCK_LATENCY = 30
-``be_error.valid`` to ``fll_converged`` or alarm       FLL_STATUS_LATENCY = 5
-=====================================================  ==========================
+========================================================  ==========================
+Path                                                      Clocks
+========================================================  ==========================
+on-time symbol into the carrier to ``nco_cmd_o``          SYMBOL_TO_WRITE = 54
+``be_error.valid`` to ``nco_cmd_o``                       BE_TO_WRITE = 30
+update start (``nco_status_i`` taken) to ``nco_cmd_o``    WRITE_DELAY = 28
+on-time symbol to the new ``lock_metric``                 LOCK_METRIC_LATENCY = 29
+on-time symbol to the new ``carrier_locked``              LOCK_LATENCY = 30
+``be_error.valid`` to ``fll_converged`` or alarm          FLL_STATUS_LATENCY = 5
+last symbol of a block to ``esn0_valid``                  ESN0_LATENCY = 33
+========================================================  ==========================
 
 A path of L clocks turns an input in clock n into an output in clock n + L.
 An update that finds the engine busy waits up to ``ENGINE_CLOCKS`` = 28 more
-clocks. The Es/N0 result follows the last symbol of a block by a fixed
-``ESN0_LATENCY`` given with the RTL.
+clocks. Symbols must be at least ``2 * ENGINE_CLOCKS`` apart, and so must
+band-edge errors, which every rate in range meets by far.
 
 Assertions
 ----------
 
-* A pending slot never receives a second request.
-* The engine never starts while busy.
-* ``nco_cmd_o.valid`` is never asserted with ``ctrl_i.hold``.
-* A limited integrator raises ``loop_sat`` in the same update.
+* A pending slot never receives a second request, and the engine never
+  starts while busy.
+* ``nco_cmd_o.valid`` is never asserted with ``ctrl_i.hold`` and every write
+  is a load-mode write of frequency and rate.
 * A second-order Costas update leaves rho at zero.
-* The lock and unlock counts never exceed their dwells while counting.
-* Every handshake valid and every status pulse is known after reset.
+* The lock state changes only on a metric test or a clear.
+* The alarm average stays within its range, and the convergence and alarm
+  averages never run together.
+* The Es/N0 logs come out on their fixed steps, and a block end never
+  overlaps a symbol.
+* Every handshake valid is known after reset.
+
+Unit testbench
+--------------
+
+``python3 dv/run.py tlm_carrier`` feeds the carrier unit, the lock detector
+and the Es/N0 estimator at 240 clocks a symbol (with a jitter of up to 4
+clocks) from a behavioural NCO, with the NCO phase delayed by 8 symbols to
+stand for the chain. ``check.py`` recomputes every NCO write, every lock
+metric and state, the FLL convergence and alarm flags and every Es/N0 value
+from the formulas of this page and compares them exactly. It also checks:
+
+============  ============================================================  ==========================
+Test          Case and check                                                Result
+============  ============================================================  ==========================
+costas_bpsk   BPSK at 0.002 Rs, 20 dB, second order, Bn T = 0.01, phase     RMS error 0.0015 turn
+              error RMS under 0.02 turn over the last 500 symbols
+costas_qpsk   QPSK at 0.002 Rs, third order, same check                     0.0019 turn
+ramp_third    QPSK on a ramp of 0.004 Rs per 1,000 symbols, third order,    0.0017 turn, rate 1.4% low
+              phase error as above, written rate within 5%
+fll_pullin    FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00075 Rs left, locked
+              Converged, under 0.002 Rs left, no alarm, locked at the end
+lock_dwell    BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
+              three lock state changes
+alarm         Costas lock with a band-edge error biased by 2^18             alarm raised
+esn0_3        three blocks of 4,096 QPSK symbols, each within 0.05 dB of    2.99, 2.82, 2.69 dB
+              M2M4 in floating point, mean within 0.5 dB
+esn0_8        as above at 8 dB                                              7.86, 7.73, 7.88 dB
+esn0_15       as above at 15 dB                                             14.91, 15.09, 15.07 dB
+============  ============================================================  ==========================
