@@ -33,16 +33,14 @@ module mbt_tlm_fll
 
   `include "mbt_assert.svh"
 
-  localparam int unsigned SAMPLE_SHIFT = 5;
+  localparam int unsigned SAMPLE_SHIFT = 1;
 
   // Increments and convergence
   logic               unused_done;
   logic signed [71:0] rate_step;
   logic               keep_rate_q;
 
-  mbt_fll_filter #(
-      .SAMPLE_SHIFT(SAMPLE_SHIFT)
-  ) u_filter (
+  mbt_fll_filter u_filter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
@@ -121,7 +119,7 @@ module mbt_tlm_fll
   );
 
   // |B| > bound as bound - B < 0 or B + bound < 0. The average stays within
-  // 2^18 and the bound below 2^19, so neither sum overflows.
+  // 2^22 and the bound below 2^19, so neither sum overflows.
   mbt_prefix_add #(
       .WIDTH(24)
   ) u_above_high (
@@ -194,7 +192,7 @@ module mbt_tlm_fll
 
   `MBT_ASSERT(alarm_spacing_a, (error_valid_i && alarm_run_i) |-> !shift_q && !add_q && !test_q,
               clk_i, rst_ni)
-  `MBT_ASSERT(average_range_a, average_q < 24'sd262144 && average_q >= -24'sd262144, clk_i,
+  `MBT_ASSERT(average_range_a, average_q < 24'sd4194304 && average_q >= -24'sd4194304, clk_i,
               rst_ni)
   `MBT_ASSERT(not_both_averages_a, !(converge_run_i && alarm_run_i), clk_i, rst_ni)
   `MBT_COVER(alarm_c, alarm_o, clk_i, rst_ni)
