@@ -5,12 +5,13 @@ import argparse
 import math
 from pathlib import Path
 
-SYMBOL_CLOCKS = 240
+SYMBOL_CLOCKS = 120
+ESN0_SYMBOL_CLOCKS = 64
 DELAY_SYMBOLS = 8
 AMPLITUDE = 4096.0
 ZETA = 0.7071
 ROOT2 = 1.0 + math.sqrt(2.0)
-BE_GAIN = 2.0**22  # e_be LSBs per unit of offset over Rs
+BE_GAIN = 2.0**14  # e_be LSBs per unit of offset over Rs, near the S-curve at alpha = 0.35
 
 
 def encode(value):
@@ -86,9 +87,9 @@ def base():
         "lock_avg_shift": 5,
         "esn0_block_log2": 0,
         "fll_avg_shift": 4,
-        "conv_thresh": 64,
+        "conv_thresh": 4,
         "conv_dwell": 32,
-        "alarm_thresh": 512,
+        "alarm_thresh": 16,
         "alarm_dwell": 64,
         "jitter": 4,
     }
@@ -109,8 +110,9 @@ def test_settings(name):
     if name == "costas_qpsk":
         return costas_test(1, 3, 3000, 0.002)
     if name == "ramp_third":
-        # Offset over Rs grows by 0.004 every 1,000 symbols
-        rate = 0.004 / 1000 / SYMBOL_CLOCKS / SYMBOL_CLOCKS * 2**64
+        # Offset over Rs grows by 0.001 every 1,000 symbols, which keeps the
+        # rate inside rate_t at 120 clocks a symbol
+        rate = 0.001 / 1000 / SYMBOL_CLOCKS / SYMBOL_CLOCKS * 2**64
         cfg, schedule = costas_test(1, 3, 4000, 0.001, rate)
         return cfg, schedule
     if name == "fll_pullin":
@@ -118,8 +120,9 @@ def test_settings(name):
         cfg.update(fll_registers(0.01, SYMBOL_CLOCKS * 4))
         cfg.update(costas_registers(0.01, 3))
         cfg.update({"qpsk": 1, "symbols": 4000, "carrier_freq": offset_freq(0.05),
-                    "be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**16,
-                    "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS, "handover_updates": 200})
+                    "be_every": 4, "be_gain": BE_GAIN,
+                    "be_sigma": 2.0**7, "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS, "handover_updates": 200,
+                    "conv_thresh": 8})
         schedule = [ctrl_line(0, fll=1, load=1), ctrl_line(1, fll=1),
                     ctrl_line(2500, fll=1, costas=1, handover=1), ctrl_line(2501, fll=1, costas=1)]
         return cfg, schedule
@@ -129,15 +132,17 @@ def test_settings(name):
         return cfg, schedule
     if name == "alarm":
         cfg, schedule = costas_test(1, 3, 2500, 0.0)
-        cfg.update({"be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**14,
-                    "be_bias": 2.0**18, "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS})
+        cfg.update({"be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**8,
+                    "be_bias": 2.0**10, "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS})
         cfg.update(fll_registers(0.01, SYMBOL_CLOCKS * 4))
         return cfg, schedule
     if name.startswith("esn0_"):
         esn0 = int(name.split("_")[1])
         cfg = base()
+        # Only the estimator runs, so the symbols can come closer together
         cfg.update({"qpsk": 1, "symbols": 3 * 4096 + 10, "sigma": sigma_for(esn0),
-                    "esn0_block_log2": 6, "jitter": 0, "carrier_freq": offset_freq(0.001)})
+                    "esn0_block_log2": 6, "jitter": 0, "symbol_clocks": ESN0_SYMBOL_CLOCKS,
+                    "delay_clocks": 0, "carrier_freq": offset_freq(0.001, ESN0_SYMBOL_CLOCKS)})
         schedule = [ctrl_line(0, clear=1), ctrl_line(1)]
         return cfg, schedule
     raise SystemExit(f"unknown test {name}")
