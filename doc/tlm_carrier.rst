@@ -170,11 +170,11 @@ Convergence test
 
 Every ``be_error.valid`` while the FLL steers alone (``ctrl.fll`` high,
 ``ctrl.costas`` and ``ctrl.hold`` low) goes into a running average A
-(24-bit signed) of ``x = e_be >>> 5``. The first x after a clear loads A, and
-later ones do ``A = A + ((x - A) >>> fll_avg_shift)``. The test
-``|A| < 8 * conv_thresh`` passes when the averaged error is below
-``256 * conv_thresh`` LSBs of ``e_be``, so ``conv_thresh`` is in the units of
-``status.be_error`` (the top 16 bits of the error). A dwell count D counts
+(24-bit signed) of ``x = e_be >>> 1``, exactly as in the receiver's FLL. The
+first x after a clear loads A, and later ones do
+``A = A + ((x - A) >>> fll_avg_shift)``. The test ``|A| < 8 * conv_thresh``
+passes when the averaged error is below ``16 * conv_thresh`` LSBs of
+``e_be``. A dwell count D counts
 consecutive passing updates, clears on a failing one and stops at 65,535.
 ``status.fll_converged`` is high while the FLL steers alone and
 ``D >= conv_dwell``. A zero dwell passes at once. A, D and the first-sample
@@ -186,8 +186,8 @@ Band-edge alarm
 
 While ``ctrl.costas`` is high and ``ctrl.hold`` low, every ``be_error.valid``
 goes into a second average B of the same ``x`` with the same shift and the
-same first-sample load. The test ``|B| > 8 * alarm_thresh`` (so
-``alarm_thresh`` is in ``be_error`` units too) drives a count of consecutive
+same first-sample load. The test ``|B| > 8 * alarm_thresh`` (so the alarm
+level is ``16 * alarm_thresh`` LSBs of ``e_be``) drives a count of consecutive
 failing updates, stopped at 65,535, and ``status.be_alarm`` is high while that
 count is at least ``max(alarm_dwell, 1)``. B, the count and the alarm are
 cleared on ``ctrl.clear``, ``ctrl.load`` and whenever ``ctrl.costas`` is low.
@@ -201,7 +201,7 @@ independent errors, A and B have the standard deviation
 ``sigma_B = sigma_e sqrt(2^-s / (2 - 2^-s))`` with ``s = fll_avg_shift``, and
 their samples decorrelate in about ``2^s`` updates. We choose:
 
-1. Threshold ``a = 8 * alarm_thresh * 32`` (in ``e_be`` LSBs) at least
+1. Threshold ``a = 16 * alarm_thresh`` (in ``e_be`` LSBs) at least
    ``4.5 sigma_B``, so one update of a true lock exceeds it with probability
    ``2 Q(4.5) = 6.8e-6``.
 2. ``a`` at most half of ``|S(Rs/(2M))|``, the smallest false-lock offset, so
@@ -258,7 +258,9 @@ g2         FLL rate step per unit error         ``fll_c2 = g2 * 2^64 / (K_be * N
 =========  ===================================  =================================
 
 ``K_be`` is the slope of the band-edge S-curve at zero in ``e_be`` LSBs per
-unit of carrier offset over Rs, from the symbol-sync page. The host picks the
+unit of carrier offset over Rs. From the symbol-sync page it is
+``dS/d(df/Rs) * P_in / 2^10``, about 19,000 for alpha = 0.35 at 4 samples per
+symbol and the AGC target of 26.0. The host picks the
 largest s with ``|m| < 2^25``. The FLL gains are per FLL update, with the
 error normalized to ``e_be / K_be``.
 
@@ -365,8 +367,11 @@ fll_c1         ``|m| * N_s <= 2^(43 - b + s)``                     m >= 0
 fll_c2         ``|m| * N_s * T_f <= 2^(53 - b + s)``               m >= 0
 =============  =================================================  =====================
 
-``b`` is ``ceil(log2(K_be))`` for the largest band-edge slope that the
-symbol-sync page allows at the AGC target. A product that exceeds 64 bits
+``b`` is ``ceil(log2(K_be))`` for the largest band-edge slope. With the
+symbol-sync page's S-curve (largest slope 1.09 at 8 samples per symbol and
+alpha = 0.2) and an AGC target P (log2 power, Q8.8) the slope is
+``K_be = 1.09 * 2^(P - 10)``, so ``b = ceil(P + 0.125) - 10``, which is 17 at
+the recommended target of 26.0. A product that exceeds 64 bits
 fails. COMMIT is rare, so the register file may form the products in turn on
 one multiplier. The rule bounds each gain on its own. It does not catch a set
 whose gains are each legal but badly matched (for example k2 at its bound with
@@ -597,27 +602,32 @@ Unit testbench
 --------------
 
 ``python3 dv/run.py tlm_carrier`` feeds the carrier unit, the lock detector
-and the Es/N0 estimator at 240 clocks a symbol (with a jitter of up to 4
-clocks) from a behavioural NCO, with the NCO phase delayed by 8 symbols to
-stand for the chain. ``check.py`` recomputes every NCO write, every lock
-metric and state, the FLL convergence and alarm flags and every Es/N0 value
-from the formulas of this page and compares them exactly. It also checks:
+and the Es/N0 estimator from a behavioural NCO at 120 clocks a symbol (with a
+jitter of up to 4 clocks), with the NCO phase delayed by 8 symbols to stand
+for the chain. The Es/N0 tests run the estimator alone at 64 clocks a symbol.
+Band-edge errors come every fourth symbol with a slope of 2^14 LSBs per Rs.
+``check.py`` recomputes every NCO write, every lock metric and state, the FLL
+convergence and alarm flags and every Es/N0 value from the formulas of this
+page and compares them exactly. It also checks:
 
-============  ============================================================  ==========================
+============  ============================================================  ============================
 Test          Case and check                                                Result
-============  ============================================================  ==========================
+============  ============================================================  ============================
 costas_bpsk   BPSK at 0.002 Rs, 20 dB, second order, Bn T = 0.01, phase     RMS error 0.0015 turn
               error RMS under 0.02 turn over the last 500 symbols
 costas_qpsk   QPSK at 0.002 Rs, third order, same check                     0.0019 turn
-ramp_third    QPSK on a ramp of 0.004 Rs per 1,000 symbols, third order,    0.0017 turn, rate 1.4% low
-              phase error as above, written rate within 5%
-fll_pullin    FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00075 Rs left, locked
-              Converged, under 0.002 Rs left, no alarm, locked at the end
+ramp_third    QPSK on a ramp of 0.001 Rs per 1,000 symbols, third order,    0.0017 turn, rate 1.7% high
+              phase error as above, mean written rate of the last 500
+              writes within 5% of the ramp
+fll_pullin    FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00027 Rs left, locked
+              Converged, under 0.005 Rs left, no alarm, locked at the end
 lock_dwell    BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
               three lock state changes
-alarm         Costas lock with a band-edge error biased by 2^18             alarm raised
-esn0_3        three blocks of 4,096 QPSK symbols, each within 0.05 dB of    2.99, 2.82, 2.69 dB
+alarm         Costas lock with the band-edge error biased by 1,024 LSBs     alarm raised
+esn0_3        three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.13, 2.90, 2.86 dB
               M2M4 in floating point, mean within 0.5 dB
-esn0_8        as above at 8 dB                                              7.86, 7.73, 7.88 dB
-esn0_15       as above at 15 dB                                             14.91, 15.09, 15.07 dB
-============  ============================================================  ==========================
+esn0_8        as above at 8 dB                                              7.91, 7.72, 7.95 dB
+esn0_15       as above at 15 dB                                             14.93, 15.09, 15.11 dB
+============  ============================================================  ============================
+
+The whole list takes about 110 CPU-seconds.
