@@ -5,9 +5,7 @@
 // running average of the frequency error that decides FLL convergence.
 module mbt_fll_filter
   import mbt_pkg::*;
-#(
-    parameter int unsigned SAMPLE_SHIFT = 1
-) (
+(
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               start_i,
@@ -87,7 +85,7 @@ module mbt_fll_filter
   logic               unused_carry_2;
   logic               unused_carry_3;
 
-  assign sample = 24'(freq_i >>> SAMPLE_SHIFT);
+  assign sample = 24'(freq_i >>> 1);
   assign bound  = 25'({conv_thresh_i, 3'd0});
 
   // Prefix adds, because a 24-bit ripple add followed by the sign test misses
