@@ -109,10 +109,11 @@ sample x[n] it gives, per component,
 
 with one output per input (no decimation). The sum is exact (48-bit
 accumulator). ``sat_o`` pulses with ``sample_o.valid`` when either component
-was limited. ``clear_i`` empties the history.
+was limited. ``clear_i`` empties the history, and an output already in
+progress still leaves.
 
 The history sits in a 128-word one-port RAM, one 32-bit word per complex
-sample. An input sample is written in the clock after it arrives, and then 66
+sample. An input sample is written in the clock it arrives, and then 66
 reads fetch the pairs x[n - k] and x[n - 64 + k] for k = 0 to 32 (for k = 32
 the second word is replaced by zero). The pair is added per component into a
 17-bit value and multiplied by h[k]. One multiply-accumulate unit (the
@@ -292,9 +293,8 @@ component:
 
 The three Horner products use one multiplier per component in turn, and the
 last step divides by 6 (43691 = round(2^18 / 6)). Y fits 22 bits, so only y
-can saturate, and a saturated interpolant pulses ``sat_o``. The error of the
-interpolation itself at 4 sps is near -51 dB, and the fixed-point steps add
-about half an LSB.
+can saturate, and a saturated interpolant pulses ``sat_o``. The fixed-point
+steps add at most about half an LSB to the cubic interpolation.
 
 Interpolants alternate between on-time and mid-symbol, starting with an
 on-time one after a clear. ``interp_o`` carries each for one clock with
@@ -370,8 +370,7 @@ The integrator limit sits a little above the largest tracked offset of 200 ppm,
 so the flag shows an offset at the edge of the range before the limit is hit.
 The proportional path is limited only far outside it. A limit on the whole
 output at the tracked offset would clip the Gardner noise on one side only,
-and the clipped part would walk the timing by a quarter symbol in a few hundred
-symbols at 4 dB Eb/N0. With the split limits the integrator holds the offset
+and at low Eb/N0 the clipped part would walk the timing off by whole symbols. With the split limits the integrator holds the offset
 and the proportional path keeps its zero-mean noise.
 
 Loop design
@@ -486,16 +485,20 @@ Latency
 =====================================================  =======================
 Path                                                   Clocks
 =====================================================  =======================
-``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 10
-``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 75
-last sample of a block to ``error_o.valid``            BE_LATENCY = 150
-last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 14
-``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 22
-``sample_i.valid`` to the new v in force               LOOP_LATENCY = 60
+``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 9
+``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 76
+last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 17
+``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 20
+last input of a block to ``error_o.valid``             BE_LATENCY = 208 + writes
 =====================================================  =======================
 
 A latency of L means that an input valid in clock n gives an output valid in
-clock n + L, and every path has a fixed latency. An on-time interpolant found
+clock n + L. The band-edge path is the one exception to a fixed latency,
+because each input sample written while a band-edge output is computed delays
+it by a clock. With inputs 76 clocks apart it is 211 clocks. The unit testbench
+(``python3 dv/run.py tlm_sync``) measures these figures. The loop output of a timing
+update is in force before the next input sample, which the assertion
+``timing_update_in_time_a`` checks at the 76-clock spacing. An on-time interpolant found
 at timing input n stands for the instant n - 2 + mu, so from the AGC input to
 the on-time instant there are 32 samples of matched-filter delay and 2 - mu
 samples of interpolator delay, and the value leaves AGC_LATENCY + MF_LATENCY +
