@@ -7,7 +7,7 @@ FILELIST := rtl/mbt.f
 # Telemetry demodulator, the second top level
 TLM_TOP := mbt_tlm_top
 TLM_FILELIST := rtl/tlm.f
-TLM_BENCHES := tlm_front tlm_sync tlm_output tlm_ctrl
+TLM_BENCHES := tlm_front tlm_sync tlm_carrier tlm_output tlm_ctrl
 
 BENCHES := frontend decim track acq holdover holdover_ind meas output top $(TLM_BENCHES)
 
