@@ -14,5 +14,11 @@ Mashhad-BTR
    measurement
    records
    control
+   telemetry
+   tlm_frontend
+   tlm_sync
+   tlm_carrier
+   tlm_output
+   tlm_control
    verification
    design_review
