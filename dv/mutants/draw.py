@@ -12,6 +12,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 UNITS = ["frontend", "decim", "track", "acq", "ctrl", "holdover", "meas", "output"]
+# The telemetry demodulator; rtl/tlm_top holds only wiring
+TLM_UNITS = ["tlm_front", "tlm_sync", "tlm_demod", "tlm_output", "tlm_ctrl"]
 
 # Fixed operator list, tried in this order
 OPERATORS = [
@@ -52,7 +54,7 @@ def generated(path):
 
 def candidates():
     rows = []
-    for unit in UNITS:
+    for unit in UNITS + TLM_UNITS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             if generated(path):
                 continue
@@ -87,7 +89,9 @@ def main():
     parser.add_argument("--control", type=int, default=3, help="control lines per unit")
     parser.add_argument("--data", type=int, default=3, help="data lines per unit")
     parser.add_argument("--seed", default="mbt-mutants-1")
-    parser.add_argument("--units", nargs="*", default=UNITS)
+    parser.add_argument("--units", nargs="*", default=UNITS, choices=UNITS + TLM_UNITS)
+    parser.add_argument("--list", action="store_true",
+                        help="print the candidate lines of the units and write nothing")
     opts = parser.parse_args()
 
     bench_of = {}
@@ -101,7 +105,11 @@ def main():
         existing = [l for l in TABLE.read_text().splitlines() if l and not l.startswith("#")][1:]
     taken = {(r.split("\t")[3], r.split("\t")[5]) for r in existing}
 
-    pool = [c for c in candidates() if c[0] in opts.units and (c[2], c[4]) not in taken]
+    pool = [c for c in candidates() if c[0] in opts.units and (c[2], c[4].strip()) not in taken]
+    if opts.list:
+        for unit, kind, path, number, text, _ in pool:
+            print(f"{unit}\t{kind}\t{path}:{number}\t{text.strip()}")
+        return
     rows = list(existing)
     next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
     for unit, kind, count in [(u, k, n) for u in opts.units
