@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -40,40 +41,51 @@ def apply(copy, row):
     return True
 
 
-def run(row):
+def run(row, jobs):
     start = time.time()
-    row, state = run_copy(row)
-    return row, state, time.time() - start
+    row, state, cpu = run_copy(row, jobs)
+    return row, state, time.time() - start, cpu
 
 
-def run_faulty(row, work):
+def run_measured(cmd, cwd, env):
+    """Run a command and return its output, its exit code and the CPU seconds of its tree."""
+    process = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return subprocess.CompletedProcess(cmd, process.returncode, output), \
+        usage.ru_utime + usage.ru_stime
+
+
+def run_faulty(row, work, jobs=2):
     """Copy the tree, apply the row and run its test; None if the line is gone."""
     copy = work / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     for part in ("rtl", "dv"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
     if not apply(copy, row):
-        return copy, None
+        return copy, None, 0.0
     select = [] if row["test"] == "*" else ["--test", row["test"]]
-    result = subprocess.run([sys.executable, str(copy / "dv" / "run.py"), row["bench"]] + select
-                            + ["--jobs", "2", "--timeout", "600", "--quick-build"],
-                            cwd=copy, env=CACHE_ENV, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True)
+    result, cpu = run_measured([sys.executable, str(copy / "dv" / "run.py"), row["bench"]]
+                               + select + ["--jobs", str(jobs), "--timeout", "600",
+                                           "--quick-build"], copy, CACHE_ENV)
     (copy / "result.log").write_text(result.stdout)
-    return copy, result
+    return copy, result, cpu
 
 
-def run_copy(row):
-    _, result = run_faulty(row, WORK)
+def run_copy(row, jobs):
+    _, result, cpu = run_faulty(row, WORK, jobs)
     if result is None:
-        return row, "LINE GONE"
+        return row, "LINE GONE", cpu
     if "build failed" in result.stdout:
-        return row, "DOES NOT BUILD"
+        return row, "DOES NOT BUILD", cpu
     if "wall-clock limit" in result.stdout:
-        return row, "SURVIVED (wall-clock limit, no kill)"
+        return row, "SURVIVED (wall-clock limit, no kill)", cpu
     if result.returncode != 0:
-        return row, "KILLED"
-    return row, "SURVIVED"
+        return row, "KILLED", cpu
+    return row, "SURVIVED", cpu
 
 
 def read_table(path):
@@ -97,7 +109,7 @@ def fill_cache(benches):
 def run_assertion_fault(row):
     """A row counts only when its test fails with the named assertion's own message."""
     start = time.time()
-    copy, result = run_faulty(row, WORK.with_name("mutants_assert"))
+    copy, result, _ = run_faulty(row, WORK.with_name("mutants_assert"))
     if result is None:
         return row, "LINE GONE", time.time() - start
     if "build failed" in result.stdout:
@@ -144,6 +156,10 @@ def assertion_faults(table, only):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="rows to run, for example M25,M26, enabled or not")
+    parser.add_argument("--units", help="units whose rows run, for example tlm_front,tlm_ctrl, "
+                        "enabled or not")
+    parser.add_argument("--copies", type=int, default=4, help="faulty copies run at once")
+    parser.add_argument("--sim-jobs", type=int, default=2, help="tests run at once in each copy")
     parser.add_argument("--assertion-faults", action="store_true",
                         help="run assertion_faults.tsv, whose rows must each fire their assertion")
     opts = parser.parse_args()
@@ -156,6 +172,16 @@ def main():
     units = enabled_units()
     chosen = [r for r in rows if r["unit"] in units]
     proof_ids = []
+    if opts.only and opts.units:
+        print("give either --only or --units")
+        return 1
+    if opts.units:
+        wanted_units = set(opts.units.split(","))
+        unknown = wanted_units - {r["unit"] for r in rows}
+        if unknown:
+            print(f"no rows of {', '.join(sorted(unknown))} in mutants.tsv")
+            return 1
+        opts.only = ",".join(r["id"] for r in rows if r["unit"] in wanted_units)
     if opts.only:
         wanted = set(opts.only.split(","))
         unknown = wanted - {r["id"] for r in rows}
@@ -186,8 +212,8 @@ def main():
     fill_cache(sorted({r["bench"] for r in chosen}))
     bad = 0
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-        results = list(pool.map(run, chosen))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.copies) as pool:
+        results = list(pool.map(lambda row: run(row, opts.sim_jobs), chosen))
     proved = set()
     if proofs:
         proof_log, _ = proofs.communicate()
@@ -197,7 +223,7 @@ def main():
                       if line.startswith("PASS M")}
         else:
             print("the equivalence proofs failed, so no survivor counts as equivalent")
-    for row, state, seconds in results:
+    for row, state, seconds, cpu in results:
         note = ""
         if state != "KILLED":
             if row["id"] in waived:
@@ -206,8 +232,12 @@ def main():
                 note = f" (equivalent: dv/mutants/equiv/{row['id']}.eqy, proved in this run)"
             else:
                 bad += 1
-        print(f"{row['id']} {row['unit']:8s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}  {row['test']} [{seconds:.0f} s]")
+        print(f"{row['id']} {row['unit']:10s} {row['class']:7s} {state}{note}  {row['file']}:{row['line']}  {row['test']} [{seconds:.0f} s, CPU {cpu:.0f} s]")
     killed = len(chosen) - bad
+    rows_cpu = sum(result[3] for result in results)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time of the faulty copies, builds included: {rows_cpu / 60:.1f} min; "
+          f"of the whole run: {(usage.ru_utime + usage.ru_stime) / 60:.1f} min")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
