@@ -97,13 +97,14 @@ def compare(name, got, want, failures):
     print(f"{name}: {min(len(got), len(want))} compared, {len(bad)} mismatches")
 
 
-def check_open_loop(out, settings, failures):
+def check_open_loop(test, out, settings, failures):
     inputs = read_rows(out / "input.txt")
     coefs = read_rows(out / "coefs.txt")
     mf_taps = [c[0] for c in coefs[:33]]
     be_re = [c[0] for c in coefs[33:]]
     be_im = [c[1] for c in coefs[33:]]
-    gain = settings["gain_init"]
+    # A clear loads gain_init, and reset leaves the gain at 0
+    gain = settings["gain_init"] if TESTS[test].get("clear", True) else 0
 
     agc = [(agc_apply(r, gain), agc_apply(i, gain)) for r, i in inputs]
     agc_values = [(a[0][0], a[1][0]) for a in agc]
@@ -133,6 +134,30 @@ def check_open_loop(out, settings, failures):
     compare("interpolants", [tuple(g[1:3]) for g in got], interp, failures)
     compare("on-time flags", [g[0] for g in got], [1 - (i % 2) for i in range(len(interp))],
             failures)
+
+
+def check_gardner(out, failures):
+    """Gardner errors from the interpolants as the page defines them"""
+    expected = []
+    all_ones = 0
+    previous = middle = None
+    for kind, re, im in read_rows(out / "gardner_in.txt"):
+        if kind == 2:
+            previous = middle = None
+        elif kind == 0:
+            middle = (re, im) if previous is not None else None
+        else:
+            if previous is not None and middle is not None:
+                raw = middle[0] * (re - previous[0]) + middle[1] * (im - previous[1])
+                all_ones += (raw & 1023) == 1023
+                expected.append(raw >> 10)
+            previous = (re, im)
+            middle = None
+    got = [row[0] for row in read_rows(out / "gardner_out.txt")]
+    compare("Gardner errors", got, expected, failures)
+    print(f"Gardner errors whose dropped bits are all ones: {all_ones}")
+    if all_ones < 500:
+        failures.append(f"only {all_ones} errors with the dropped bits all ones")
 
 
 def check_closed_loop(test, out, settings, failures):
@@ -188,12 +213,17 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     out = Path(args.out)
-    settings = json.loads((out / "settings.json").read_text())
     failures = []
+    if args.test == "gardner_exact":
+        check_gardner(out, failures)
+        for failure in failures:
+            print("FAIL", failure)
+        sys.exit(1 if failures else 0)
+    settings = json.loads((out / "settings.json").read_text())
     if TESTS[args.test]["closed"]:
         check_closed_loop(args.test, out, settings, failures)
     else:
-        check_open_loop(out, settings, failures)
+        check_open_loop(args.test, out, settings, failures)
     for failure in failures:
         print("FAIL", failure)
     if failures:

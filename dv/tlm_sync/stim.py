@@ -71,6 +71,7 @@ def loop_gains(bn_ts, zeta, kd, step):
 TESTS = {
     "open_loop_4sps": {"sps": 4, "closed": False, "samples": 700},
     "open_loop_8sps": {"sps": 8, "closed": False, "samples": 700},
+    "open_loop_reset": {"sps": 4, "closed": False, "samples": 700, "clear": False},
     "pullin_4sps": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21},
     "pullin_8sps": {"sps": 8, "closed": True, "symbols": 2000, "ppm": 100.0, "level": 2.0**19},
     "pullin_4sps_wide": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21,
@@ -161,6 +162,47 @@ def settings_for(test, seed):
     return settings, re, im
 
 
+GARDNER_ERRORS = 3000
+
+
+def gardner_value(rng):
+    if rng.random() < 0.1:
+        return int(rng.choice([-32768, -32767, 32767]))
+    return int(rng.integers(-32768, 32768))
+
+
+def gardner_sequence(seed):
+    """On-time and mid-symbol interpolants for the Gardner detector alone, with a
+    clear every 1,000 symbols. Every third error is steered so that the 34-bit
+    sum ends in ten ones, the case where the dropped bits are all carries."""
+    rng = np.random.default_rng(seed)
+    lines = []
+    previous = None
+    for k in range(GARDNER_ERRORS):
+        if k % 1000 == 999:
+            lines.append((2, 0, 0))
+            previous = None
+        if previous is None:
+            previous = (gardner_value(rng), gardner_value(rng))
+            lines.append((1,) + previous)
+            continue
+        middle = [gardner_value(rng), gardner_value(rng)]
+        on_time = [gardner_value(rng), gardner_value(rng)]
+        if k % 3 == 0:
+            middle[0] |= 1
+            if middle[0] > 32767:
+                middle[0] -= 2
+            partial = middle[1] * (on_time[1] - previous[1])
+            low = ((1023 - partial) * pow(middle[0], -1, 1024)) % 1024
+            first = -((32768 + previous[0] + low) // 1024)
+            last = (32767 - previous[0] - low) // 1024
+            on_time[0] = previous[0] + low + 1024 * int(rng.integers(first, last + 1))
+        lines.append((0, middle[0], middle[1]))
+        lines.append((1, on_time[0], on_time[1]))
+        previous = tuple(on_time)
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -168,6 +210,12 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     out = Path(args.out)
+    if args.test == "gardner_exact":
+        lines = gardner_sequence(args.seed)
+        (out / "gardner_in.txt").write_text("\n".join(" ".join(map(str, line)) for line in lines)
+                                            + "\n")
+        print(f"{args.test}: {len(lines)} lines")
+        return
     settings, re, im = settings_for(args.test, args.seed)
     sps = TESTS[args.test]["sps"]
     (out / "settings.txt").write_text("\n".join(str(v & 0xFFFFFFFF if k in ("kp", "ki") else v)

@@ -95,6 +95,60 @@ module tb_tlm_sync;
       .slip_o       (slip)
   );
 
+  // Gardner detector on its own, driven from a file in gardner_exact
+  logic               gardner_clear;
+  tlm_interp_t        gardner_in;
+  logic               gardner_valid;
+  logic signed [23:0] gardner_error;
+  int                 gardner_log = 0;
+
+  mbt_tlm_gardner u_gardner (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .clear_i (gardner_clear),
+      .interp_i(gardner_in),
+      .valid_o (gardner_valid),
+      .error_o (gardner_error)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && gardner_valid && gardner_log != 0) $fdisplay(gardner_log, "%0d", int'(gardner_error));
+  end
+
+  // Lines "kind re im": kind 1 on-time, 0 mid-symbol, 2 a clear. Interpolants
+  // are 8 clocks apart, closer than the timing unit sends them.
+  task automatic run_gardner();
+    int file;
+    int kind;
+    int re;
+    int im;
+
+    file = $fopen(path("gardner_in.txt"), "r");
+    if (file == 0) $fatal(1, "no gardner_in.txt");
+    gardner_log = $fopen(path("gardner_out.txt"), "w");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    while ($fscanf(file, "%d %d %d", kind, re, im) == 3) begin
+      if (kind == 2) begin
+        gardner_clear <= 1'b1;
+      end else begin
+        gardner_in.valid   <= 1'b1;
+        gardner_in.on_time <= kind == 1;
+        gardner_in.data.re <= 16'(re);
+        gardner_in.data.im <= 16'(im);
+      end
+      @(posedge clk);
+      gardner_clear    <= 1'b0;
+      gardner_in.valid <= 1'b0;
+      repeat (7) @(posedge clk);
+    end
+    $fclose(file);
+    repeat (20) @(posedge clk);
+    $fclose(gardner_log);
+    gardner_log = 0;
+  endtask
+
   // Logs
   // The components are printed as 32-bit integers, because the simulator
   // printed a 16-bit signed member with the bit above it.
@@ -184,17 +238,13 @@ module tb_tlm_sync;
     end
   end
 
-  // Stimulus
-  initial begin
+  // Chain stimulus
+  task automatic run_chain();
     int     file;
     int     count;
     longint value;
     longint re;
     longint im;
-
-    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
-    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd50_000_000;
 
     file = $fopen(path("settings.txt"), "r");
     if (file == 0) $fatal(1, "no settings.txt");
@@ -247,9 +297,12 @@ module tb_tlm_sync;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
-    clear <= 1'b1;
-    @(posedge clk);
-    clear <= 1'b0;
+    // Without the clear the units start from their reset state
+    if (!$test$plusargs("no_clear")) begin
+      clear <= 1'b1;
+      @(posedge clk);
+      clear <= 1'b0;
+    end
     repeat (3) @(posedge clk);
 
     file = $fopen(path("input.txt"), "r");
@@ -284,6 +337,27 @@ module tb_tlm_sync;
     $fclose(mf_log);
     $fclose(be_log);
     $fclose(interp_log);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd50_000_000;
+
+    gardner_clear = 1'b0;
+    gardner_in    = '0;
+    if (test_name == "gardner_exact") begin
+      agc_cfg    = '0;
+      filter_cfg = '0;
+      timing_cfg = '0;
+      run        = 1'b0;
+      hold       = 1'b1;
+      clear      = 1'b0;
+      chain      = '0;
+      run_gardner();
+    end else begin
+      run_chain();
+    end
     $display("TEST PASSED (%s, checked by check.py)", test_name);
     $finish;
   end
