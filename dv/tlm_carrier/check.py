@@ -473,6 +473,18 @@ def main():
             checker.fail("band-edge alarm in a true lock")
         if not locked:
             checker.fail("Costas loop not locked after the handover")
+    if name == "handover_busy":
+        # The band-edge requests must meet a Costas request in the same clock,
+        # and find the engine busy with one, some of each
+        costas = [entry[1] + SYMBOL_TO_START for entry in trace.symbols]
+        same = busy = 0
+        for cycle, _ in trace.be[:len(trace.be) * 4 // 5]:
+            request = cycle + BE_TO_START
+            same += request in costas
+            busy += any(start < request < start + ENGINE_CLOCKS for start in costas)
+        print(f"band-edge requests: {same} with a Costas request, {busy} on a busy engine")
+        if same < 3 or busy < 10:
+            checker.fail("too few band-edge requests against the Costas updates")
     if name == "alarm" and not seen["alarm"]:
         checker.fail("band-edge alarm never raised under a biased error")
     if name.startswith("esn0_"):

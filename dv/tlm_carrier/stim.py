@@ -126,6 +126,17 @@ def test_settings(name):
         schedule = [ctrl_line(0, fll=1, load=1), ctrl_line(1, fll=1),
                     ctrl_line(2500, fll=1, costas=1, handover=1), ctrl_line(2501, fll=1, costas=1)]
         return cfg, schedule
+    if name == "handover_busy":
+        # Band-edge errors 20 to 28 clocks after a symbol, around the start of
+        # its Costas update, while the handover lets both loops steer
+        cfg = base()
+        cfg.update(fll_registers(0.01, SYMBOL_CLOCKS * 4))
+        cfg.update(costas_registers(0.01, 3))
+        cfg.update({"qpsk": 1, "symbols": 500, "carrier_freq": offset_freq(0.002),
+                    "be_every": 4, "be_lead": 96, "be_gain": BE_GAIN, "be_sigma": 2.0**7,
+                    "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS, "handover_updates": 400})
+        schedule = [ctrl_line(0, fll=1, costas=1, handover=1, load=1), ctrl_line(1, fll=1, costas=1)]
+        return cfg, schedule
     if name == "lock_dwell":
         cfg, schedule = costas_test(0, 2, 3000, 0.0)
         cfg.update({"sigma_burst": sigma_for(-3), "sigma_from": 1500, "sigma_to": 2000})

@@ -164,6 +164,7 @@ module tb_tlm_carrier;
   int unsigned delay_clocks;
   int unsigned symbols;
   int unsigned be_every;
+  int unsigned be_lead;
   int unsigned be_delay_clocks;
   real amplitude;
   real sigma;
@@ -236,6 +237,7 @@ module tb_tlm_carrier;
     delay_clocks                 = int'(setting_int("delay_clocks", 0));
     symbols                      = int'(setting_int("symbols", 1000));
     be_every                     = int'(setting_int("be_every", 0));
+    be_lead                      = int'(setting_int("be_lead", setting_int("symbol_clocks", 240) / 2));
     be_delay_clocks              = int'(setting_int("be_delay_clocks", 0));
     amplitude                    = setting_real("amplitude", 4096.0);
     sigma                        = setting_real("sigma", 0.0);
@@ -423,7 +425,7 @@ module tb_tlm_carrier;
                           + ((jitter != 0) ? int'($urandom_range(2 * jitter, 0)) - int'(jitter) : 0);
       end
       if (be_every != 0 && symbol_index % be_every == 0
-          && int'(cycle) == next_symbol_cycle - int'(symbol_clocks / 2)) begin
+          && int'(cycle) == next_symbol_cycle - int'(be_lead)) begin
         send_be_error();
       end
     end
