@@ -232,6 +232,59 @@ def writes(s):
     ]
 
 
+# Register map of the interface page
+READ_ONLY = [0x000, 0x004, 0x010] + list(range(0x018, 0x044, 4))
+TIME_SECONDS, TIME_TICKS, FLAGS = 0x038, 0x03C, 0x014
+FMIN, FMAX, NOMINAL, NOMINAL_RATE = 0x110, 0x118, 0x1C0, 0x1C8
+CLAMP_HIT = 9
+
+
+def register_cases(rng, same_commit):
+    """Read-only writes, the time capture and host loads against the limits.
+    The limits are committed ahead of the loads, or with each load when
+    same_commit is set."""
+    lines = [f"r {TIME_TICKS:03x} 00000000"]
+    for address in READ_ONLY:
+        lines.append(f"x {address:03x} {rng.getrandbits(32):08x}")
+    for _ in range(4):
+        now = (rng.getrandbits(32), rng.getrandbits(30), rng.getrandbits(1))
+        later = (rng.getrandbits(32), rng.getrandbits(30), 1 - now[2])
+        lines += [f"t {now[0]:08x} {now[1]:08x} {now[2]}", f"r {TIME_SECONDS:03x} {now[0]:08x}",
+                  f"t {later[0]:08x} {later[1]:08x} {later[2]}",
+                  f"r {TIME_TICKS:03x} {now[2] << 30 | now[1]:08x}",
+                  f"r {TIME_SECONDS:03x} {later[0]:08x}",
+                  f"r {TIME_TICKS:03x} {later[2] << 30 | later[1]:08x}"]
+
+    # Nominal values one unit inside and outside each limit, and values that
+    # differ from a limit in one 32-bit half only
+    for _ in range(3):
+        lo = rng.randint(-(2**62), 2**40)
+        hi = lo + rng.randint(2**33, 2**62)
+        limits = [(FMIN, lo), (FMAX, hi)]
+        if not same_commit:
+            lines += words(limits) + ["k"]
+        for nominal in (lo - 1, lo + 1, hi - 1, hi + 1, (lo + hi) // 2,
+                        hi + 2**32, hi - 2**32, lo + 2**32, lo - 2**32,
+                        hi ^ 0xFFFFFFFF, lo ^ 0xFFFFFFFF, -(2**63), 2**63 - 1):
+            rate = rng.getrandbits(32)
+            clamped = nominal < lo or nominal > hi
+            freq = lo if nominal < lo else hi if nominal > hi else nominal
+            lines += words((limits if same_commit else []) + [(NOMINAL, nominal)])
+            lines.append(f"w {NOMINAL_RATE:03x} {rate:08x}")
+            lines.append(f"c {freq & (2**64 - 1):016x} {0 if clamped else rate:08x}")
+            lines.append(f"f {int(clamped)}")
+    return lines
+
+
+def words(pairs):
+    """Writes of 64-bit values as two words"""
+    lines = []
+    for address, value in pairs:
+        lines.append(f"w {address:03x} {value & 0xFFFFFFFF:08x}")
+        lines.append(f"w {address + 4:03x} {(value >> 32) & 0xFFFFFFFF:08x}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -245,6 +298,8 @@ def main():
             for address, data in writes(case):
                 lines.append(f"w {address:03x} {data & 0xFFFFFFFF:08x}")
             lines.append(f"e {expected_fail(case):08x}")
+    elif args.test.startswith("registers"):
+        lines = register_cases(rng, args.test == "registers_same_commit")
     Path(args.out, "cases.txt").write_text("\n".join(lines) + "\n")
 
 

@@ -48,6 +48,7 @@ module tb_tlm_ctrl;
 
   logic              symbol_valid;
   nco_cmd_t          loop_cmd;
+  timestamp_t        time_drive;
 
   tlm_front_cfg_t    front_cfg;
   tlm_demod_cfg_t    demod_cfg;
@@ -97,7 +98,7 @@ module tb_tlm_ctrl;
       .symbol_boundary_i(symbol_valid),
       .steer_clamp_i    (steer_clamp),
       .pps_i            (1'b0),
-      .time_i           ('0),
+      .time_i           (time_drive),
       .symbol_level_i   ('0),
       .record_level_i   ('0),
       .soft_sat_i       (1'b0),
@@ -344,6 +345,89 @@ module tb_tlm_ctrl;
   endtask
 
   // -------------------------------------------------------------------------
+  // Registers: read-only writes, the time capture and clamped host loads,
+  // from the list written by stim.py
+  // -------------------------------------------------------------------------
+  nco_cmd_t steer_writes[$];
+
+  always @(posedge clk) begin
+    if (rst_n && nco_cmd.valid) steer_writes.push_back(nco_cmd);
+  end
+
+  task automatic run_registers(input string out_dir);
+    int fd;
+    string kind;
+    logic [31:0] address;
+    logic [63:0] first;
+    logic [31:0] second;
+    int unsigned free_running;
+    logic [31:0] data;
+    int unsigned loads;
+
+    fd = $fopen({out_dir, "/cases.txt"}, "r");
+    if (fd == 0) begin
+      fail("no cases.txt");
+      return;
+    end
+    loads = 0;
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      unique case (kind)
+        "w": begin
+          void'($fscanf(fd, "%h %h", address, second));
+          u_apb.write(12'(address), second);
+        end
+        "x": begin
+          void'($fscanf(fd, "%h %h", address, second));
+          u_apb.expect_slverr(1'b1, 12'(address), second);
+        end
+        "r": begin
+          void'($fscanf(fd, "%h %h", address, second));
+          u_apb.read_check(12'(address), second, '1, "register");
+        end
+        "t": begin
+          void'($fscanf(fd, "%h %h %d", first, second, free_running));
+          time_drive.seconds      = first[31:0];
+          time_drive.ticks        = second[29:0];
+          time_drive.free_running = free_running[0];
+        end
+        "c": begin
+          void'($fscanf(fd, "%h %h", first, second));
+          steer_writes.delete();
+          u_apb.write(TLM_ADDR_COMMIT, 32'd1);
+          repeat (32) @(posedge clk);
+          if (steer_writes.size() != 1) begin
+            fail($sformatf("load %0d: %0d NCO writes after COMMIT", loads, steer_writes.size()));
+          end else if (steer_writes[0].mode != NCO_LOAD || !steer_writes[0].freq_en ||
+                       !steer_writes[0].rate_en || steer_writes[0].freq != first ||
+                       steer_writes[0].rate != second) begin
+            fail($sformatf("load %0d: mode %0d freq %h rate %h, expected freq %h rate %h", loads,
+                           steer_writes[0].mode, steer_writes[0].freq, steer_writes[0].rate, first,
+                           second));
+          end
+          loads++;
+        end
+        "k": begin
+          u_apb.write(TLM_ADDR_COMMIT, 32'd1);
+          repeat (32) @(posedge clk);
+          u_apb.write(TLM_ADDR_FLAGS, 32'hFFFF_FFFF);
+        end
+        "f": begin
+          void'($fscanf(fd, "%d", free_running));
+          u_apb.read(TLM_ADDR_FLAGS, data);
+          if (data[9] != free_running[0])
+            fail($sformatf("load %0d: CLAMP_HIT %0b, expected %0b", loads - 1, data[9],
+                           free_running[0]));
+          u_apb.write(TLM_ADDR_FLAGS, 32'hFFFF_FFFF);
+        end
+        default: fail({"cases.txt: unknown line ", kind});
+      endcase
+    end
+    $fclose(fd);
+    $display("tb_tlm_ctrl: %0d host loads checked", loads);
+    if (loads < 30) fail("too few host loads");
+  endtask
+
+  // -------------------------------------------------------------------------
   // Sequencer transitions and bounds
   // -------------------------------------------------------------------------
   localparam int unsigned SYMBOL = 600;
@@ -534,6 +618,7 @@ module tb_tlm_ctrl;
 
     status_drive = '0;
     symbol_valid = 1'b0;
+    time_drive = '0;
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "missing +out");
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "missing +test");
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 1_000_000;
@@ -555,6 +640,7 @@ module tb_tlm_ctrl;
       "commit_checks": run_commit_checks(out_dir);
       "sequencer": run_sequencer();
       "sweep": run_sweep();
+      "registers", "registers_same_commit": run_registers(out_dir);
       default: fail({"unknown test ", test_name});
     endcase
 
