@@ -202,6 +202,7 @@ Timing and layout
 Tests kept as known failures
 
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
+- `registers_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `registers` commits the limits first and passes.
 
 CI
 
