@@ -443,6 +443,80 @@ M25 and M26 trip the sequencer's own VERIFY bound before the test reaches its
 sample count. With the design unchanged, ``seq_verify_bound`` takes about two
 minutes without coverage.
 
+The telemetry demodulator's rows, M46 to M75, come from one more draw (seed
+``mbt-tlm-mutants-1``) of three control and three data-path lines in each of
+its five units. ``rtl/tlm_top`` only wires the units together and is not
+drawn from. The carrier unit's rows run on the carrier bench ``tlm_carrier``,
+which does not hold the unit's wrapper ``mbt_tlm_demod.sv``. None of the
+wrapper's seven candidate lines was drawn. Each row names the shortest test of
+its unit's bench that catches it, and ``run_mutants.py --units tlm_sync,tlm_ctrl``
+runs the rows of the named units. ``--copies`` and ``--sim-jobs`` set how many
+faulty copies and how many tests in each run at once (4 and 2 in
+``make mutants``).
+
+===== ======= ======== ======================================== ==================== ======================================
+Row   Unit    Class    Fault                                    Test                 Result
+===== ======= ======== ======================================== ==================== ======================================
+M46   front   control  CIC phase count steps down               ``sat_gain``         killed, too few chain samples
+M47   front   control  CIC take on every sample but one         ``sat_gain``         killed, ``no_overlap_a``
+M48   front   control  chain valid held high                    ``sat_gain``         killed, ``tlm_decim_one_valid_a``
+M49   front   data     sample delay loop never runs             ``sat_gain``         killed, no gain flag
+M50   front   data     reset loop past the delay's end          ``sat_gain``         equivalent, ``M50.eqy``
+M51   front   data     flush leaves the I half held             ``sat_gain``         killed, ``tlm_decim_no_overwrite_a``
+M52   sync    control  AGC block-end flag reset value           ``open_loop_4sps``   equivalent, ``M52.eqy``
+M53   sync    control  Farrow valid reset value                 ``open_loop_4sps``   killed, one interpolant too many
+M54   sync    control  loop pending flag reset value            ``open_loop_4sps``   killed, ``loop_one_error_at_a_time_a``
+M55   sync    data     first interpolant after reset mid-symbol ``open_loop_reset``  killed, on-time flags
+M56   sync    data     ``!=`` in ``mf_sat_extreme_a``           ``open_loop_4sps``   killed, the changed check fires
+M57   sync    data     Gardner low carry in set                 ``gardner_exact``    killed, 998 errors one high
+M58   demod   control  FLL request kept after its start         ``handover_busy``    killed, ``fll_slot_free_a``
+M59   demod   control  Es/N0 block-end reset value              ``handover_busy``    equivalent, ``M59.eqy``
+M60   demod   control  FLL request dropped on a busy engine     ``handover_busy``    killed, 543 writes for 600
+M61   demod   data     write gate reset value                   ``handover_busy``    equivalent, ``M61.eqy``
+M62   demod   data     alarm step flag set while cleared        ``alarm``            killed, alarm status
+M63   demod   data     write gate never opened                  ``handover_busy``    killed, no write
+M64   output  control  full close needs DISABLED too            ``track_only``       killed, ``count_bound_a``
+M65   output  control  status interval runs only at 0           ``mixed``            killed, packets
+M66   output  control  packet check's start flags set           ``track_only``       killed, ``sequence_order_a``
+M67   output  data     arbiter beat count steps up              ``track_only``       killed, packets left behind
+M68   output  data     status interval counts up                ``mixed``            killed, packets
+M69   output  data     arbiter's first offer after reset        ``track_only``       survived, waived
+M70   ctrl    control  host term of the owner check inverted    ``sequencer``        killed, ``only_owner_passes_a``
+M71   ctrl    control  sweep never busy                         ``sweep``            killed, NCO after the step
+M72   ctrl    control  W1C flag checks removed                  ``sequencer``        equivalent, ``M72.eqy``
+M73   ctrl    data     TIME_SECONDS writable                    ``registers``        killed, no PSLVERR
+M74   ctrl    data     TIME_TICKS bit 31 set                    ``registers``        killed, TIME_TICKS
+M75   ctrl    data     limit compares never made                ``registers``        killed, host load not clamped
+===== ======= ======== ======================================== ==================== ======================================
+
+Twelve rows survived the unit benches as they were. Six of them needed a test:
+``open_loop_reset`` runs the open-loop case from reset without a clear,
+``gardner_exact`` drives the Gardner detector alone with 3,000 errors, a third
+of them with the ten dropped bits all ones, ``handover_busy`` sends the
+band-edge errors 20 to 28 clocks after a symbol during the handover, so that
+FLL requests meet a Costas request in the same clock or a busy engine, and
+``registers`` writes every read-only register, checks the capture of
+``TIME_TICKS`` and makes 39 host loads one unit and one 32-bit half on either
+side of committed limits. Their expected values come from the formulas of the
+unit pages in ``check.py`` and ``stim.py``. M50, M52, M59, M61 and M72 are
+equivalent, and their proofs read the submodules that the fault does not
+touch as black boxes, which keeps each proof to a few dozen partitions. M72
+only removes three checks of the W1C flags, so its proof shows that the design
+is unchanged and says nothing about those checks. M56, M66 and M70 also sit
+in checks (an operand of ``mf_sat_extreme_a``, the packet checker of
+``mbt_tlm_output`` and the owner vector of ``only_owner_passes_a``), and each
+is caught because the changed check fires on the unchanged design.
+
+M69 is waived, for the reason in ``waivers.tsv``: it moves the arbiter's first
+offer after reset, which :doc:`tlm_output` leaves open.
+
+With three faulty copies and one test each at a time,
+``python3 dv/mutants/run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl``
+(the demodulator's part of ``make mutants``) took 6.4 CPU-minutes in the
+faulty copies, builds included, and 20.6 CPU-minutes in all, with the five
+proofs and their controls and the benches' own builds already in the compiler
+cache.
+
 Coverage
 --------
 
