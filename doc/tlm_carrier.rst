@@ -610,24 +610,28 @@ Band-edge errors come every fourth symbol with a slope of 2^14 LSBs per Rs.
 convergence and alarm flags and every Es/N0 value from the formulas of this
 page and compares them exactly. It also checks:
 
-============  ============================================================  ============================
-Test          Case and check                                                Result
-============  ============================================================  ============================
-costas_bpsk   BPSK at 0.002 Rs, 20 dB, second order, Bn T = 0.01, phase     RMS error 0.0015 turn
-              error RMS under 0.02 turn over the last 500 symbols
-costas_qpsk   QPSK at 0.002 Rs, third order, same check                     0.0019 turn
-ramp_third    QPSK on a ramp of 0.001 Rs per 1,000 symbols, third order,    0.0017 turn, rate 1.7% high
-              phase error as above, mean written rate of the last 500
-              writes within 5% of the ramp
-fll_pullin    FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00027 Rs left, locked
-              Converged, under 0.005 Rs left, no alarm, locked at the end
-lock_dwell    BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
-              three lock state changes
-alarm         Costas lock with the band-edge error biased by 1,024 LSBs     alarm raised
-esn0_3        three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.13, 2.90, 2.86 dB
-              M2M4 in floating point, mean within 0.5 dB
-esn0_8        as above at 8 dB                                              7.91, 7.72, 7.95 dB
-esn0_15       as above at 15 dB                                             14.93, 15.09, 15.11 dB
-============  ============================================================  ============================
+==============  ============================================================  ============================
+Test            Case and check                                                Result
+==============  ============================================================  ============================
+costas_bpsk     BPSK at 0.002 Rs, 20 dB, second order, Bn T = 0.01, phase     RMS error 0.0015 turn
+                error RMS under 0.02 turn over the last 500 symbols
+costas_qpsk     QPSK at 0.002 Rs, third order, same check                     0.0019 turn
+ramp_third      QPSK on a ramp of 0.001 Rs per 1,000 symbols, third order,    0.0017 turn, rate 1.7% high
+                phase error as above, mean written rate of the last 500
+                writes within 5% of the ramp
+fll_pullin      FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00027 Rs left, locked
+                Converged, under 0.005 Rs left, no alarm, locked at the end
+handover_busy   QPSK at 0.002 Rs, both loops steering through a handover of   15 in the same clock, 42 on
+                400 updates, band-edge errors 20 to 28 clocks after every     a busy engine
+                fourth symbol. At least 3 FLL requests meet a Costas request
+                in the same clock and 10 find the engine busy
+lock_dwell      BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
+                three lock state changes
+alarm           Costas lock with the band-edge error biased by 1,024 LSBs     alarm raised
+esn0_3          three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.13, 2.90, 2.86 dB
+                M2M4 in floating point, mean within 0.5 dB
+esn0_8          as above at 8 dB                                              7.91, 7.72, 7.95 dB
+esn0_15         as above at 15 dB                                             14.93, 15.09, 15.11 dB
+==============  ============================================================  ============================
 
 The whole list takes about 110 CPU-seconds.
