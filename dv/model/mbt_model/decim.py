@@ -4,7 +4,6 @@ halfbands and the programmable FIR, per lane, with their saturation events."""
 from dataclasses import dataclass, field
 
 import numpy as np
-from scipy import signal
 
 from .nco import round_sat
 
@@ -152,6 +151,9 @@ def chain_response(frequencies, ratio, hb_count, fir_decim, fir_coef, include_ci
 
     Frequencies are at the chain input (CIC output rate 600 MHz / ratio).
     """
+    # SciPy's signal package takes seconds to load, and most tests never need it
+    from scipy import signal
+
     hb, d = effective(hb_count, fir_decim)
     rate = 600e6 / ratio
     f = np.asarray(frequencies, dtype=np.float64)
@@ -175,6 +177,8 @@ def design_fir(decimation, generator=None, taps=FIR_TAPS, skew=0):
 
     ``skew`` adds random integer offsets so the taps are not symmetric.
     """
+    from scipy import signal
+
     cutoff = 0.8 / (2 * decimation) if decimation > 1 else 0.4
     h = signal.firwin(taps, cutoff * 2, window=("kaiser", 8.0))
     coef = np.round(h / h.sum() * 2**COEF_SHIFT).astype(np.int64)
