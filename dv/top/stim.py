@@ -71,9 +71,7 @@ def quiet_samples(path, rng, count=4096):
 
 
 def write_adc(path, words):
-    with open(path, "w", encoding="ascii") as handle:
-        for row in words:
-            handle.write(" ".join(f"{int(w):04x}" for w in row) + "\n")
+    top.write_words(path, words)
 
 
 # Reset values

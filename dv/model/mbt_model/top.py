@@ -168,6 +168,7 @@ def q88(value):
 # Main-path scenario
 
 FILE_SAMPLES = 1 << 20  # noise file of 1.75 ms, played in scrambled passes
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", np.uint8)
 GRID_HZ = FS / FILE_SAMPLES
 NOISE_SIGMA = 0.18  # of full scale, 4.5 sigma stays inside the ADC range
 AGC_TARGET = 31.0
@@ -296,6 +297,22 @@ def rate_units(hz_per_s):
     return int(round(hz_per_s * RATE_UNITS_PER_HZ_S))
 
 
+def write_words(path, words):
+    """ADC sets, one a line, as np.savetxt(path, words, fmt="%04x") writes them.
+
+    Written from one byte array, because savetxt takes seconds for the noise file.
+    """
+    words = np.asarray(words, dtype=np.int64)
+    if words.ndim != 2 or words.min() < 0 or words.max() > 0xFFFF:
+        raise ValueError("ADC words must be a 2-D array of 16-bit values")
+    nibbles = (words[..., None] >> np.array([12, 8, 4, 0])) & 0xF
+    text = np.empty(words.shape + (5,), np.uint8)
+    text[..., :4] = HEX_DIGITS[nibbles]
+    text[..., 4] = ord(" ")
+    text[:, -1, 4] = ord("\n")
+    Path(path).write_bytes(text.tobytes())
+
+
 def adc_file(path, scenario, seed):
     """Noise on every channel, for the carrier of carrier_keys that the ADC model adds.
 
@@ -306,7 +323,7 @@ def adc_file(path, scenario, seed):
     phase = rng.uniform(0, 2 * np.pi)
     channels = [signals.gaussian_noise(FILE_SAMPLES, NOISE_SIGMA, rng) for _ in range(4)]
     words = np.stack([signals.adc_words(c) for c in channels], axis=1)
-    np.savetxt(path, words, fmt="%04x")
+    write_words(path, words)
     return phase
 
 
@@ -509,7 +526,7 @@ def record_adc_file(path, scenario, seed):
     sigma = scenario_sigma(scenario)
     words = np.zeros((FILE_SAMPLES, 4), np.uint16)
     words[:, 0] = signals.adc_words(signals.gaussian_noise(FILE_SAMPLES, sigma, rng))
-    np.savetxt(path, words, fmt="%04x")
+    write_words(path, words)
     return phase
 
 
@@ -1130,7 +1147,7 @@ def noise_file(path, scenario, seed):
         else:
             channels.append(signals.gaussian_noise(FILE_SAMPLES, NOISE_SIGMA, rng))
     words = np.stack([signals.adc_words(c) for c in channels], axis=1)
-    np.savetxt(path, words, fmt="%04x")
+    write_words(path, words)
 
 
 def write_seq_stimulus(name, seed, out):
@@ -1141,7 +1158,7 @@ def write_seq_stimulus(name, seed, out):
         narrow_script(out / "narrow.txt")
     expected = seq_expectations(name, scenario)
     if scenario.get("silent"):
-        np.savetxt(out / "adc.txt", np.zeros((1 << 12, 4), np.int64), fmt="%04x")
+        write_words(out / "adc.txt", np.zeros((1 << 12, 4), np.int64))
         noise_file(out / "noise.txt", scenario, seed)
     elif scenario.get("synth"):
         noise_file(out / "adc.txt", scenario, seed)
@@ -1264,7 +1281,7 @@ def write_flags_chain_stimulus(out):
     out = Path(out)
     words = np.zeros((FILE_SAMPLES >> 8, 4), np.int64)
     words[:, 0] = (STEP_CODE << 2) & 0xFFFF
-    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    write_words(out / "adc.txt", words)
     values = regs.reset_values()
     set_clocks = int(FS / LOOP_RATE)
     expected = {"flag_mask": FLAG_MASK}
@@ -1337,7 +1354,7 @@ def write_flags_agc_stimulus(name, seed, out):
     sigma = scenario_sigma(scenario)
     channels = [signals.gaussian_noise(FILE_SAMPLES, sigma, rng) for _ in range(4)]
     words = np.stack([signals.adc_words(c) for c in channels], axis=1)
-    np.savetxt(out / "adc.txt", words, fmt="%04x")
+    write_words(out / "adc.txt", words)
     expected = seq_expectations(name, scenario)
     flags_agc_expectations(scenario, expected)
     write_expectations(out, expected)
