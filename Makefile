@@ -30,6 +30,7 @@ lint-slang:
 
 # Every bench is built once, side by side, and all tests share one pool of jobs.
 # The builds carry line and branch counters, so make coverage reads this run.
+# Tests marked long in a tests.list are left to make test-long.
 test: test-header
 	$(PYTHON) dv/run.py --coverage $(BENCHES)
 
@@ -40,10 +41,12 @@ test-header:
 $(addprefix test-,$(BENCHES)): test-%:
 	$(PYTHON) dv/run.py $*
 
-# Statistical targets over long runs, outside CI (about an hour each)
+# Statistical benches over long runs (about an hour each) and the top-level
+# tests marked long, outside CI. Every release runs it.
 test-long:
 	$(PYTHON) dv/run.py track_long --timeout 5400
 	$(PYTHON) dv/run.py acq_long --timeout 3600
+	$(PYTHON) dv/run.py top --long
 
 FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums
 

@@ -25,15 +25,16 @@ def read_tests(bench):
         if not line:
             continue
         words = line.split()
-        known_fail = words[0] == "known-fail"
-        if known_fail:
-            words = words[1:]
+        marks = set()
+        while words[0] in ("known-fail", "long"):
+            marks.add(words.pop(0))
         tests.append({
             "bench": bench,
             "name": words[0],
             "seed": int(words[1]),
             "plusargs": words[2:],
-            "known_fail": known_fail,
+            "known_fail": "known-fail" in marks,
+            "long": "long" in marks,
         })
     return tests
 
@@ -167,6 +168,8 @@ def main():
     parser.add_argument("--build-only", action="store_true", help="build the benches, run no test")
     parser.add_argument("--quick-build", action="store_true",
                         help="compile for build time, for benches that run one short test")
+    parser.add_argument("--long", action="store_true",
+                        help="run only the tests marked long, which make test leaves out")
     opts = parser.parse_args()
 
     # MBT_BUILD moves the build folders, so that several benches or copies can build side by side
@@ -180,6 +183,15 @@ def main():
         if not tests:
             print(f"no test named {opts.test} in {' '.join(opts.benches)}")
             return 1
+    else:
+        # Tests marked long run in make test-long, outside CI
+        left_out = [t for t in tests if t["long"] != opts.long]
+        tests = [t for t in tests if t["long"] == opts.long]
+        if opts.long and not tests:
+            print(f"no test marked long in {' '.join(opts.benches)}")
+            return 1
+        if left_out and not opts.long:
+            print(f"{len(left_out)} tests marked long are left to make test-long")
     wanted = {t["bench"] for t in tests}
     if opts.build_only:
         wanted, tests = set(opts.benches), []
@@ -239,7 +251,7 @@ def main():
     runs.shutdown()
     if known:
         print(f"{known} known-fail tests ran; they are listed as known issues in the README")
-    if opts.coverage and not opts.test and not opts.build_only:
+    if opts.coverage and not opts.test and not opts.long and not opts.build_only:
         # Lets make coverage take this run's data instead of running every test again
         head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
                               text=True).stdout.strip()
