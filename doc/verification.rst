@@ -357,6 +357,73 @@ in lock in ``seq_low_search``), and check the frequency within 20 Hz of the
 carrier and the rate within the held-rate bound of :doc:`holdover` for a
 seeded second-order loop, 364 Hz/s here.
 
+Tests outside CI
+----------------
+
+The top-level tests run the whole chain at about 14,000 clocks a second with
+the line and branch counters on, so a test of 30 million clocks takes over
+half an hour. To keep CI within its time, ``make test`` leaves out the
+top-level tests marked ``long`` in ``dv/top/tests.list``, and ``make
+test-long`` runs them. Every release runs ``make test-long``, so every test of
+the list passes on every release. A long test keeps its seed, its watchdog
+and its checks, but its run does not count towards ``make coverage``.
+
+A test is marked long only when a unit bench, or a shorter top-level test,
+makes its checks in CI. The table gives those tests and what only the long
+test adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 32
+
+   * - Long test
+     - Checks made in CI by
+     - Only in the long test
+   * - ``main_lock_sweep``
+     - ``main_lock_centre`` (the main path), ``frontend`` ``cic_retune`` (a
+       retune inside a CIC decimation, bit-exact), ``acq``
+       ``between_steps`` and ``found_half_bin`` (the sweep's add-mode writes
+       against the model)
+     - A line found at step +1, whose add-mode writes land inside CIC
+       decimations of the whole chain.
+   * - ``main_line_test``
+     - ``acq`` ``hump``, ``hump_edge``, ``silent_line``, ``line_equal`` and
+       ``line_above`` (the line test replayed against the model), ``top``
+       ``reg_commit`` (the ``ACQ_LINE`` fields reach the acquisition unit)
+     - Lock with the line test on at the 1 MSPS settings.
+   * - ``rec_crosspolar``
+     - ``meas`` ``crosspolar``, ``top`` ``rec_lock_meas`` (measurement
+       records in lock against the model)
+     - A crosspolar channel 10 dB above the copolar one through the chain.
+   * - ``seq_verify_timeout``
+     - ``top`` ``seq_verify_bound`` (both VERIFY bounds, with the live
+       COMMIT in SEARCH), ``main_lock_centre`` (verification with the reset
+       timeout)
+     - The line found again and verified after the two short visits.
+   * - ``seq_drift_beyond``
+     - ``holdover_ind`` ``drift_recover`` and ``drift_timeout``, ``track``
+       ``fll_pullin``, ``top`` ``seq_holdover`` (HOLDOVER, FLL and PLL with
+       the real sequencer)
+     - Recovery more than 1 kHz from the held frequency, pulled in by the
+       FLL of the chain.
+   * - ``seq_low_search``
+     - ``holdover_ind`` ``owner_interval`` and ``reacquire_seed`` (no loss
+       counted while the search owns the NCO)
+     - Three weak C/N0 intervals of a search at the top level.
+   * - ``agc_headroom``
+     - ``track`` ``agc_step`` and ``agc_freeze``, ``meas`` ``agc_steps`` and
+       ``crosspolar``, ``top`` ``flags_agc`` (the AGC at its limit), and
+       ``gain_constant_in_set_a`` in every test
+     - The gain's rise after a fade to 35 dB-Hz with a crosspolar channel
+       30 dB above, against the model's runs.
+   * - ``acq_silent``
+     - ``acq`` ``silent``, ``silent_line`` and ``noise_only`` (sweep ends
+       with no candidate, replayed against the model)
+     - ``SWEEP_END`` read over APB, then lock once the input comes on.
+
+No cover point of the list below is hit by a long test alone, as read from
+the tests and the cover properties.
+
 Invariants
 ----------
 
@@ -371,8 +438,8 @@ Invariants
        ``cic_retune``, ``top`` first tracking write after an owner change.
    * - AGC never changes a ratio
      - ``gain_constant_in_set_a`` in ``mbt_agc``, ``meas`` ``agc_steps``,
-       ``top`` ``agc_headroom`` (a sample-exact copy of channel 0 reads
-       0 dB and 0 degrees while the gain climbs).
+       ``top`` ``agc_headroom`` in ``make test-long`` (a sample-exact copy
+       of channel 0 reads 0 dB and 0 degrees while the gain climbs).
    * - Every overflow saturates and raises its flag
      - ``sat_extreme_a`` in ``mbt_round_sat`` and the unit assertions,
        ``frontend`` ``cic_saturation``, ``decim`` ``sat_*``, ``track``
@@ -447,7 +514,8 @@ Coverage
 --------
 
 ``make test`` builds every bench with Verilator's line, branch and user
-coverage, and ``make coverage`` reads that run (or runs the tests itself when
+coverage and runs every test not marked long, and ``make coverage`` reads
+that run (or runs the tests itself when
 there is none for the same clean commit). It reports each unit and the whole
 design against 90% of lines and branches, and each cover point below as hit
 or missed. A unit or cover point that misses fails the target unless it is

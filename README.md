@@ -160,12 +160,15 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on the whole design, with the
 waivers in `rtl/lint/waivers.vlt`. `make test` builds every bench in `dv/`
-once, with line and branch counters, and runs all their tests in one pool;
-`make test-<bench>` runs one bench. `make elab` checks the whole design for
-latches, combinational loops and undriven or multiply driven nets. `make
-coverage` reports the line and branch coverage of the RTL per unit and for
-the whole design, and the cover points of the verification plan, from the
-run of `make test` on the same commit (or runs the tests itself).
+once, with line and branch counters, and runs their tests in one pool, except
+the top-level tests marked `long` in `dv/top/tests.list`; `make test-<bench>`
+runs one bench the same way. Each long test has its checks made in CI by a
+unit bench or a shorter top-level test, as `doc/verification.rst` gives.
+`make elab` checks the whole design for latches, combinational loops and
+undriven or multiply driven nets. `make coverage` reports the line and
+branch coverage of the RTL per unit and for the whole design, and the cover
+points of the verification plan, from the run of `make test` on the same
+commit (or runs the tests itself).
 `make formal` checks that the adder proofs list every adder and carry-save
 tree size that the design uses, runs the five proofs of `formal/` and then
 every proof harness's concurrent assertions in the simulator. `make mutants`
@@ -176,8 +179,10 @@ of `dv/mutants/assertion_faults.tsv`, each of which must fire its named
 assertion in the halfband engine.
 
 `make test-long`, `make synth`, `make pnr`, `make equiv` and `make gl` run
-outside CI. `make gl` runs the reset check from unknown register values in
-the simulator's four-state mode, then `main_lock_centre` on the synthesized
+outside CI. `make test-long` runs the statistical benches `track_long` and
+`acq_long` and the top-level tests marked `long`, and every release runs it.
+`make gl` runs the reset check from unknown register values in the
+simulator's four-state mode, then `main_lock_centre` on the synthesized
 netlist in its compiled two-state mode. The Python model needs NumPy and SciPy at the versions pinned in
 `dv/requirements.txt`. The team's tool commands and versions, and which tool
 runs each step, are in `tools/README.rst`.
