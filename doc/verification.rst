@@ -360,12 +360,13 @@ seeded second-order loop, 364 Hz/s here.
 Tests outside CI
 ----------------
 
-The top-level tests run the whole chain at about 14,000 clocks a second with
-the line and branch counters on, so a test of 30 million clocks takes over
-half an hour. To keep CI within its time, ``make test`` leaves out the
-top-level tests marked ``long`` in ``dv/top/tests.list``, and ``make
-test-long`` runs them. Every release runs ``make test-long``, so every test of
-the list passes on every release. A long test keeps its seed, its watchdog
+The top-level tests simulate the whole design with the line and branch
+counters on, and in a CI run (``.ci/run``) with all 48 of them they took
+27,900 of the run's 35,580 core-seconds, most of it in the sequence tests of
+10 to 38 million clocks. To keep CI within its time, ``make test`` leaves
+out the top-level tests marked ``long`` in ``dv/top/tests.list``, and ``make
+test-long`` runs them. Every release runs ``make test-long``, so every test
+of the list runs before a release. A long test keeps its seed, its watchdog
 and its checks, but its run does not count towards ``make coverage``.
 
 A test is marked long only when a unit bench, or a shorter top-level test,
@@ -422,7 +423,11 @@ test adds.
      - ``SWEEP_END`` read over APB, then lock once the input comes on.
 
 No cover point of the list below is hit by a long test alone, as read from
-the tests and the cover properties.
+the tests and the cover properties. Each sequence test of more than ten
+million clocks that stays in CI is, read the same way, the only CI test to
+hit one of those cover points, and ``main_lock_centre`` and
+``rec_lock_meas`` stay as the CI checks of the main path and of measurement
+records in lock.
 
 Invariants
 ----------

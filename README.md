@@ -209,7 +209,9 @@ Tests kept as known failures
 
 CI
 
-- The CI run of commit 645ed74 (`.ci/run` in a fresh clone with an empty HOME) took 79 minutes, over the half-hour aim, while the layouts and the gate-level run shared the 8 cores; it has not been timed on an idle machine. The top-level tests now run longer because the legal FLL and lock dwells are longer than before, and the adder proofs took about 10% of the top bench's run time off, not the third that was expected.
+- `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimate about 400 core-minutes and 58 minutes, still over the 40 minutes that the receiver's CI may take; the run has not been timed since.
+- The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
+- The coverage figures of the table come from a run with every top-level test. `make coverage` has not been run with the long tests left out, so a line or branch that only a long test reaches would now count as missed.
 - In that run `reg_commit` failed before simulation, because its case list still held the old convergence-off setting (a zero FLL dwell), which the model, following the specification, no longer counts as off. The case list was corrected afterwards and `reg_commit` passed alone on the release RTL; the coverage figures of that run count every other test.
 
 Verification gaps
@@ -221,7 +223,7 @@ Verification gaps
 - `stat40` and `stat40_1m` replay only their first seed bit for bit against the model; the other 99 seeds check the hit count.
 - `hump_edge` finds the beacon on its suite seed and on 11 of 12 other seeds tried outside the suite; on seed 2 an eligible hump edge beats the beacon in its verification spectra twice, with the model agreeing, because verification takes the largest eligible window in band.
 - The line test's exact threshold edge is checked at the candidate pass only (`line_equal`, `line_above`); the verification pass is covered by the replayed seeds.
-- At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
+- At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`, in `make test-long` only); `cic_retune` at the front-end bench is the bit-exact check.
 - The zero-threshold, zero-dwell FLL setting, for which COMMIT now applies both dwell checks, is not played by a test.
 - `seq_reacq_budget` runs with a legal lock dwell but does not check the held rate; `seq_holdover`, `seq_reacquire` and `seq_pll_holdover` keep the 500 Hz main-path loop, and the other holdover tests use a 1,050 Hz loop.
 - `acq_silent` allows 10% on each window and on the sweep deadline, a margin of the test and not of the specification.
