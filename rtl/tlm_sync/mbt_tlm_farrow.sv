@@ -1,16 +1,18 @@
 // Cubic Lagrange Farrow interpolator on four samples
 //
-// The coefficients, scaled by 6, come from integer adds of the four samples,
-// and Horner's rule in mu takes three passes through one multiplier per
-// component. A fourth pass multiplies by round(2^18 / 6) and the result is
-// rounded to 16 bits. Each pass takes three clocks: the carry-save product,
-// the low 16 bits, and the high bits added to the next coefficient.
+// The coefficients, scaled by 6, come from integer adds of the four samples
+// in the two clocks after each load, ahead of any start. Horner's rule in mu
+// then takes three passes through one multiplier per component, and a fourth
+// pass multiplies by round(2^18 / 6) before the result is rounded to 16 bits.
+// Each pass takes three clocks: the carry-save product, the low 16 bits, and
+// the high bits added to the next coefficient.
 module mbt_tlm_farrow
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 load_i,
     input  logic                 start_i,
     input  logic          [15:0] mu_i,
     input  tlm_cplx_t     [ 3:0] samples_i,  // x[n-3] at index 3 to x[n] at index 0
@@ -22,6 +24,7 @@ module mbt_tlm_farrow
   `include "mbt_assert.svh"
 
   localparam int unsigned TERM_W = 22;
+  localparam int unsigned PART_W = 19;
   localparam int unsigned MU_W = 16;
   localparam int unsigned PRODUCT_W = TERM_W + MU_W;
   localparam int unsigned LOW_W = 16;
@@ -33,12 +36,15 @@ module mbt_tlm_farrow
   // Pass control
   logic [CLOCKS-1:0] stage_q;
   logic [      15:0] mu_q;
+  logic              combine_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= '0;
+      stage_q   <= '0;
+      combine_q <= 1'b0;
     end else begin
-      stage_q <= {stage_q[CLOCKS-2:0], start_i};
+      stage_q   <= {stage_q[CLOCKS-2:0], start_i};
+      combine_q <= load_i;
     end
   end
 
@@ -69,21 +75,40 @@ module mbt_tlm_farrow
   logic [1:0]            round_sat;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    logic signed [TERM_W-1:0] x3;
-    logic signed [TERM_W-1:0] x2;
-    logic signed [TERM_W-1:0] x1;
-    logic signed [TERM_W-1:0] x0;
+    logic signed [PART_W-1:0] x3;
+    logic signed [PART_W-1:0] x2;
+    logic signed [PART_W-1:0] x1;
+    logic signed [PART_W-1:0] x0;
 
     if (lane == 0) begin : g_re
-      assign x3 = TERM_W'(samples_i[3].re);
-      assign x2 = TERM_W'(samples_i[2].re);
-      assign x1 = TERM_W'(samples_i[1].re);
-      assign x0 = TERM_W'(samples_i[0].re);
+      assign x3 = PART_W'(samples_i[3].re);
+      assign x2 = PART_W'(samples_i[2].re);
+      assign x1 = PART_W'(samples_i[1].re);
+      assign x0 = PART_W'(samples_i[0].re);
     end else begin : g_im
-      assign x3 = TERM_W'(samples_i[3].im);
-      assign x2 = TERM_W'(samples_i[2].im);
-      assign x1 = TERM_W'(samples_i[1].im);
-      assign x0 = TERM_W'(samples_i[0].im);
+      assign x3 = PART_W'(samples_i[3].im);
+      assign x2 = PART_W'(samples_i[2].im);
+      assign x1 = PART_W'(samples_i[1].im);
+      assign x0 = PART_W'(samples_i[0].im);
+    end
+
+    // Partial sums of three terms, then one add per coefficient
+    logic signed [PART_W-1:0] c3_left_q;
+    logic signed [PART_W-1:0] c3_right_q;
+    logic signed [PART_W-1:0] c2_third_q;
+    logic signed [PART_W-1:0] c1_left_q;
+    logic signed [PART_W-1:0] c1_right_q;
+    logic signed [PART_W-1:0] c0_half_q;
+
+    always_ff @(posedge clk_i) begin
+      if (load_i) begin
+        c3_left_q  <= x0 - x3 + x2;
+        c3_right_q <= 2 * x2 - 3 * x1;
+        c2_third_q <= x3 + x1 - 2 * x2;
+        c1_left_q  <= 3 * x1 - x3;
+        c1_right_q <= 3 * x2 + x0;
+        c0_half_q  <= 3 * x2;
+      end
     end
 
     // Coefficients times 6
@@ -93,11 +118,11 @@ module mbt_tlm_farrow
     logic signed [TERM_W-1:0] c0_q;
 
     always_ff @(posedge clk_i) begin
-      if (start_i) begin
-        c3_q <= -x3 + 3 * x2 - 3 * x1 + x0;
-        c2_q <= 3 * x3 - 6 * x2 + 3 * x1;
-        c1_q <= -2 * x3 - 3 * x2 + 6 * x1 - x0;
-        c0_q <= 6 * x2;
+      if (combine_q) begin
+        c3_q <= TERM_W'(c3_left_q) + TERM_W'(c3_right_q);
+        c2_q <= TERM_W'(c2_third_q) + 2 * TERM_W'(c2_third_q);
+        c1_q <= 2 * TERM_W'(c1_left_q) - TERM_W'(c1_right_q);
+        c0_q <= 2 * TERM_W'(c0_half_q);
       end
     end
 
@@ -220,6 +245,8 @@ module mbt_tlm_farrow
   assign sat_o      = round_valid[0] && (round_sat[0] || round_sat[1]);
 
   `MBT_ASSERT(farrow_one_at_a_time_a, start_i |-> stage_q == '0, clk_i, rst_ni)
+  `MBT_ASSERT(farrow_load_while_idle_a, load_i |-> stage_q == '0 && !start_i, clk_i, rst_ni)
+  `MBT_ASSERT(farrow_coefficients_ready_a, start_i |-> !combine_q, clk_i, rst_ni)
   `MBT_ASSERT(farrow_lanes_together_a, round_valid[0] == round_valid[1], clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(farrow_valid_known_a, valid_o, clk_i, rst_ni)
 

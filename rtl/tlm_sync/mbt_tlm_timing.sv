@@ -198,6 +198,7 @@ module mbt_tlm_timing
   mbt_tlm_farrow u_farrow (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .load_i   (nco_low_q),
       .start_i  (mu_stage_q[1]),
       .mu_i     (mu_q),
       .samples_i(history_q),
