@@ -95,19 +95,28 @@ module mbt_tlm_mf
   );
 
   // Pair sums
-  logic                     fetched_q;
-  logic                     fetched_odd_q;
-  logic                     fetched_zero_q;
-  logic        [TAP_W-1:0]  fetched_tap_q;
-  tlm_cplx_t                fetched;
-  tlm_cplx_t                first_q;
-  logic signed [PAIR_W-1:0] pair_re_q;
-  logic signed [PAIR_W-1:0] pair_im_q;
-  logic        [TAP_W-1:0]  pair_tap_q;
-  logic                     pair_valid_q;
-  logic                     pair_quad_q;
+  // The MAC takes its data and coefficient straight from registers: the I sum
+  // and the tap's coefficient are loaded together, and the Q sum follows in
+  // the next clock. The tap table is padded to a power of two with zeros.
+  logic [2**TAP_W-1:0][COEF_W-1:0] coef_table;
+  logic                            fetched_q;
+  logic                            fetched_odd_q;
+  logic                            fetched_zero_q;
+  logic        [       TAP_W-1:0]  fetched_tap_q;
+  tlm_cplx_t                       fetched;
+  tlm_cplx_t                       first_q;
+  logic signed [      PAIR_W-1:0]  pair_re;
+  logic signed [      PAIR_W-1:0]  pair_im_q;
+  logic        [  MAC_DATA_W-1:0]  operand_q;
+  coef_t                           coef_q;
+  logic                            tap_first_q;
+  logic                            tap_last_q;
+  logic                            pair_valid_q;
+  logic                            pair_quad_q;
 
-  assign fetched = fetched_zero_q ? '0 : tlm_cplx_t'(read_word);
+  assign coef_table = (2 ** TAP_W * COEF_W)'(coef_i);
+  assign fetched    = fetched_zero_q ? '0 : tlm_cplx_t'(read_word);
+  assign pair_re    = PAIR_W'(first_q.re) + PAIR_W'(fetched.re);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,26 +138,19 @@ module mbt_tlm_mf
       first_q <= fetched;
     end
     if (fetched_q && fetched_odd_q) begin
-      pair_re_q  <= PAIR_W'(first_q.re) + PAIR_W'(fetched.re);
-      pair_im_q  <= PAIR_W'(first_q.im) + PAIR_W'(fetched.im);
-      pair_tap_q <= fetched_tap_q;
+      pair_im_q   <= PAIR_W'(first_q.im) + PAIR_W'(fetched.im);
+      operand_q   <= MAC_DATA_W'(pair_re);
+      coef_q      <= coef_t'(coef_table[fetched_tap_q]);
+      tap_first_q <= fetched_tap_q == '0;
+      tap_last_q  <= fetched_tap_q == TAP_W'(MF_UNIQUE - 1);
+    end else if (pair_valid_q) begin
+      operand_q <= MAC_DATA_W'(pair_im_q);
     end
   end
 
   // Products, I then Q of each tap
-  logic                            product_valid;
-  logic                            product_first;
-  logic                            product_last;
-  coef_t                           product_coef;
-  logic        [MAC_DATA_W-1:0]    product_data;
-  logic                            mac_valid;
-  logic signed [            47:0]  mac_sum;
-
-  assign product_valid = pair_valid_q || pair_quad_q;
-  assign product_first = pair_tap_q == '0;
-  assign product_last  = pair_tap_q == TAP_W'(MF_UNIQUE - 1);
-  assign product_coef  = coef_t'(coef_i[pair_tap_q]);
-  assign product_data  = MAC_DATA_W'(pair_quad_q ? pair_im_q : pair_re_q);
+  logic                   mac_valid;
+  logic signed [    47:0] mac_sum;
 
   mbt_decim_mac #(
       .PRODUCTS  (1),
@@ -157,11 +159,11 @@ module mbt_tlm_mf
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .valid_i(product_valid),
-      .first_i(product_first),
-      .last_i (product_last),
-      .coef_i (product_coef),
-      .data_i (product_data),
+      .valid_i(pair_valid_q || pair_quad_q),
+      .first_i(tap_first_q),
+      .last_i (tap_last_q),
+      .coef_i (coef_q),
+      .data_i (operand_q),
       .valid_o(mac_valid),
       .sum_o  (mac_sum)
   );
