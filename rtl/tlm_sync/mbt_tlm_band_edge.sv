@@ -123,26 +123,64 @@ module mbt_tlm_band_edge
       .rdata_o(read_word)
   );
 
+  tlm_cplx_t word;
   tlm_cplx_t word_q;
+
+  assign word = (FILL_W'(tap_q) >= base_fill_q) ? '0 : tlm_cplx_t'(read_word);
 
   always_ff @(posedge clk_i) begin
     if (busy_q && phase_q == TAP_PHASE_W'(1)) begin
-      word_q <= (FILL_W'(tap_q) >= base_fill_q) ? '0 : tlm_cplx_t'(read_word);
+      word_q <= word;
     end
   end
 
   // Products: be_re x_re, be_re x_im, be_im x_re, be_im x_im
-  logic                    product_valid;
-  logic [       1:0]       product_sum;
-  coef_t                   product_coef;
-  logic [MAC_DATA_W-1:0]   product_data;
-  logic                    mac_valid;
-  logic signed [     47:0] mac_sum;
+  // Phases 2 to 5 of a tap feed the MAC. Its operands are registered one
+  // phase ahead, so the tap mux and the data select stay out of the product
+  // clock. The tap tables are padded to a power of two with zeros.
+  logic [2**TAP_W-1:0][COEF_W-1:0] be_re_table;
+  logic [2**TAP_W-1:0][COEF_W-1:0] be_im_table;
+  logic                            operand_valid_q;
+  logic [      MAC_DATA_W-1:0]     operand_q;
+  coef_t                           coef_q;
+  logic                            tap_first_q;
+  logic                            tap_last_q;
+  logic                            mac_valid;
+  logic signed [            47:0]  mac_sum;
 
-  assign product_valid = busy_q && phase_q >= TAP_PHASE_W'(2) && !clear_i;
-  assign product_sum   = 2'(phase_q - TAP_PHASE_W'(2));
-  assign product_coef  = product_sum[1] ? coef_t'(cfg_i.be_im[tap_q]) : coef_t'(cfg_i.be_re[tap_q]);
-  assign product_data  = product_sum[0] ? MAC_DATA_W'(word_q.im) : MAC_DATA_W'(word_q.re);
+  assign be_re_table = (2 ** TAP_W * COEF_W)'(cfg_i.be_re);
+  assign be_im_table = (2 ** TAP_W * COEF_W)'(cfg_i.be_im);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= busy_q && phase_q >= TAP_PHASE_W'(1)
+          && phase_q <= TAP_PHASE_W'(PHASES - 2) && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tap_first_q <= tap_q == '0;
+    tap_last_q  <= tap_q == TAP_W'(BE_TAPS - 1);
+    unique case (phase_q)
+      TAP_PHASE_W'(1): begin
+        operand_q <= MAC_DATA_W'(word.re);
+        coef_q    <= coef_t'(be_re_table[tap_q]);
+      end
+      TAP_PHASE_W'(2): begin
+        operand_q <= MAC_DATA_W'(word_q.im);
+      end
+      TAP_PHASE_W'(3): begin
+        operand_q <= MAC_DATA_W'(word_q.re);
+        coef_q    <= coef_t'(be_im_table[tap_q]);
+      end
+      TAP_PHASE_W'(4): begin
+        operand_q <= MAC_DATA_W'(word_q.im);
+      end
+      default: ;
+    endcase
+  end
 
   mbt_decim_mac #(
       .PRODUCTS  (1),
@@ -151,11 +189,11 @@ module mbt_tlm_band_edge
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(clear_i),
-      .valid_i(product_valid),
-      .first_i(tap_q == '0),
-      .last_i (tap_q == TAP_W'(BE_TAPS - 1)),
-      .coef_i (product_coef),
-      .data_i (product_data),
+      .valid_i(operand_valid_q),
+      .first_i(tap_first_q),
+      .last_i (tap_last_q),
+      .coef_i (coef_q),
+      .data_i (operand_q),
       .valid_o(mac_valid),
       .sum_o  (mac_sum)
   );
@@ -318,9 +356,36 @@ module mbt_tlm_band_edge
       .carry_o(diff_low_carry)
   );
 
-  logic [DIFF_W-CHUNK_W-1:0] diff_top;
-  assign diff_top = diff_sum_q[DIFF_W-1:CHUNK_W] + diff_carry_q[DIFF_W-1:CHUNK_W]
-      + (DIFF_W - CHUNK_W)'(diff_low_carry);
+  // Both carries into the top bits are added ahead, and the low carry selects
+  localparam int unsigned TOP_W = DIFF_W - CHUNK_W;
+
+  logic [TOP_W-1:0] diff_top;
+  logic [TOP_W-1:0] diff_top_plain;
+  logic [TOP_W-1:0] diff_top_carried;
+  logic             unused_top_plain_carry;
+  logic             unused_top_carried_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(TOP_W)
+  ) u_diff_top_add (
+      .a_i    (diff_sum_q[DIFF_W-1:CHUNK_W]),
+      .b_i    (diff_carry_q[DIFF_W-1:CHUNK_W]),
+      .carry_i(1'b0),
+      .sum_o  (diff_top_plain),
+      .carry_o(unused_top_plain_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(TOP_W)
+  ) u_diff_top_carried_add (
+      .a_i    (diff_sum_q[DIFF_W-1:CHUNK_W]),
+      .b_i    (diff_carry_q[DIFF_W-1:CHUNK_W]),
+      .carry_i(1'b1),
+      .sum_o  (diff_top_carried),
+      .carry_o(unused_top_carried_carry)
+  );
+
+  assign diff_top = diff_low_carry ? diff_top_carried : diff_top_plain;
 
   mbt_prefix_add #(
       .WIDTH(CHUNK_W)
@@ -330,6 +395,19 @@ module mbt_tlm_band_edge
       .carry_i(1'b0),
       .sum_o  (acc_low_next),
       .carry_o(acc_low_carry)
+  );
+
+  logic [CHUNK_W-1:0] acc_high_next;
+  logic               unused_acc_high_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK_W)
+  ) u_acc_high_add (
+      .a_i    (block_last_q ? '0 : acc_high_q),
+      .b_i    (diff_high_q),
+      .carry_i(acc_low_carry_q),
+      .sum_o  (acc_high_next),
+      .carry_o(unused_acc_high_carry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,8 +439,7 @@ module mbt_tlm_band_edge
         block_count_q    <= (block_count_q == block_end) ? '0 : block_count_q + BLOCK_W'(1);
       end
       if (low_valid_q) begin
-        acc_high_q   <= (block_last_q ? '0 : acc_high_q) + diff_high_q
-            + CHUNK_W'(acc_low_carry_q);
+        acc_high_q   <= acc_high_next;
         block_last_q <= block_last_low_q;
       end
     end
