@@ -485,7 +485,7 @@ Latency
 =====================================================  =======================
 Path                                                   Clocks
 =====================================================  =======================
-``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 9
+``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 10
 ``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 76
 last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 17
 ``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 20

@@ -32,6 +32,7 @@ module mbt_tlm_agc
   localparam int unsigned PRODUCT_W = DATA_W + MANTISSA_W;
   localparam int unsigned LOW_W = PRODUCT_W / 2;
   localparam int unsigned LEFT_W = 5;
+  localparam int unsigned COARSE_W = PRODUCT_W + 24;
   localparam int unsigned SHIFTED_W = PRODUCT_W + 31;
   localparam int unsigned SPACING = 76;
 
@@ -61,7 +62,7 @@ module mbt_tlm_agc
   logic [    LEFT_W-1:0] left_q;
   logic [MANTISSA_W-1:0] sample_mantissa_q;
   logic [    LEFT_W-1:0] sample_left_q;
-  data_t                 sample_re_q;
+  data_t                 operand_q;
   data_t                 sample_im_q;
   logic                  lane_re_q;
   logic                  lane_im_q;
@@ -80,12 +81,16 @@ module mbt_tlm_agc
     end
   end
 
+  // The multiplier reads I and then Q from one register, with no select
+  // in front of its rows
   always_ff @(posedge clk_i) begin
     if (sample_i.valid) begin
-      sample_re_q       <= sample_i.data.re;
+      operand_q         <= sample_i.data.re;
       sample_im_q       <= sample_i.data.im;
       sample_mantissa_q <= mantissa_q;
       sample_left_q     <= left_q;
+    end else if (lane_re_q) begin
+      operand_q <= sample_im_q;
     end
   end
 
@@ -101,14 +106,14 @@ module mbt_tlm_agc
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(lane_re_q || lane_im_q),
-      .a_i     (lane_re_q ? sample_re_q : sample_im_q),
+      .a_i     (operand_q),
       .b_i     (sample_mantissa_q),
       .sum_o   (scale_sum),
       .carry_o (scale_carry)
   );
 
-  logic [            3:0]  scale_valid_q;
-  logic [            3:0]  scale_im_q;
+  logic [            4:0]  scale_valid_q;
+  logic [            4:0]  scale_im_q;
   logic [  PRODUCT_W-1:0]  product_q;
   logic [      LOW_W-1:0]  scale_low;
   logic                    scale_low_carry;
@@ -117,6 +122,7 @@ module mbt_tlm_agc
   logic [PRODUCT_W-LOW_W-1:0] scale_high_sum_q;
   logic [PRODUCT_W-LOW_W-1:0] scale_high_carry_q;
   logic [PRODUCT_W-LOW_W-1:0] scale_high;
+  logic signed [COARSE_W-1:0] coarse_q;
   logic signed [SHIFTED_W-1:0] shifted_q;
   logic                    unused_scale_high_carry;
 
@@ -145,8 +151,8 @@ module mbt_tlm_agc
       scale_valid_q <= '0;
       scale_im_q    <= '0;
     end else begin
-      scale_valid_q <= {scale_valid_q[2:0], lane_re_q || lane_im_q};
-      scale_im_q    <= {scale_im_q[2:0], lane_im_q};
+      scale_valid_q <= {scale_valid_q[3:0], lane_re_q || lane_im_q};
+      scale_im_q    <= {scale_im_q[3:0], lane_im_q};
     end
   end
 
@@ -160,8 +166,12 @@ module mbt_tlm_agc
     if (scale_valid_q[1]) begin
       product_q <= {scale_high, scale_low_q};
     end
+    // The shift by 0 to 31 is taken in two steps, whole bytes first
     if (scale_valid_q[2]) begin
-      shifted_q <= SHIFTED_W'($signed(product_q)) <<< sample_left_q;
+      coarse_q <= COARSE_W'($signed(product_q)) <<< {sample_left_q[4:3], 3'd0};
+    end
+    if (scale_valid_q[3]) begin
+      shifted_q <= SHIFTED_W'(coarse_q) <<< sample_left_q[2:0];
     end
   end
 
@@ -180,7 +190,7 @@ module mbt_tlm_agc
   ) u_round (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(scale_valid_q[3]),
+      .valid_i(scale_valid_q[4]),
       .data_i (shifted_q),
       .valid_o(round_valid),
       .data_o (round_data),
@@ -198,7 +208,7 @@ module mbt_tlm_agc
       sample_o         <= '0;
       sat_o            <= 1'b0;
     end else begin
-      round_im_delay_q <= {round_im_delay_q[0], scale_im_q[3]};
+      round_im_delay_q <= {round_im_delay_q[0], scale_im_q[4]};
       round_im_q       <= round_im_delay_q[1];
       sample_o.valid   <= 1'b0;
       sat_o            <= 1'b0;
