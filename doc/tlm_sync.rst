@@ -346,7 +346,7 @@ per error LSB. Both must be positive.
 
 nu is the integrator (Q0.32 step units, the same units as ``step``). ``sat_o``
 pulses for one clock on an update where nu' or p was limited. ``flag_o`` is a
-level, high while |nu| > ``int_flag``, and is updated with nu.
+level, high while |nu| > ``int_flag``, and follows nu two clocks later.
 ``rate_offset_o`` is nu, sign-extended, so the symbol-rate offset is
 ``rate_offset_o / step`` (positive when the symbols arrive faster than
 nominal).

@@ -369,14 +369,21 @@ module mbt_tlm_timing
   end
 
   // An on-time interpolant opens an update that must land before the next
-  // sample, so that the new step is in force from that sample on.
+  // sample, so that the new step is in force from that sample on. The loop
+  // output and the step sum take two clocks each after the update.
+  logic [2:0] landing_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      landing_q     <= '0;
       update_open_q <= 1'b0;
-    end else if (clear_i || loop_update) begin
-      update_open_q <= 1'b0;
-    end else if (error_valid && run_i && !hold_i) begin
-      update_open_q <= 1'b1;
+    end else begin
+      landing_q <= {landing_q[1:0], loop_update};
+      if (clear_i || landing_q[2]) begin
+        update_open_q <= 1'b0;
+      end else if (error_valid && run_i && !hold_i) begin
+        update_open_q <= 1'b1;
+      end
     end
   end
 
