@@ -575,7 +575,7 @@ update start (``nco_status_i`` taken) to ``nco_cmd_o``    WRITE_DELAY = 28
 on-time symbol to the new ``lock_metric``                 LOCK_METRIC_LATENCY = 29
 on-time symbol to the new ``carrier_locked``              LOCK_LATENCY = 30
 ``be_error.valid`` to ``fll_converged`` or alarm          FLL_STATUS_LATENCY = 5
-last symbol of a block to ``esn0_valid``                  ESN0_LATENCY = 33
+last symbol of a block to ``esn0_valid``                  ESN0_LATENCY = 35
 ========================================================  ==========================
 
 A path of L clocks turns an input in clock n into an output in clock n + L.

@@ -2,7 +2,9 @@
 //
 // Every symbol adds |r|^2 and |r|^4 / 2^20 to two exact block sums. At the end
 // of a block the shared log2 turns both sums into log2(M4 / M2^2), and a
-// 257-entry table with linear interpolation maps that to Es/N0 in dB.
+// 257-entry table with linear interpolation maps that to Es/N0 in dB. Each
+// sum reaches the log2 as a 32-bit window that holds its leading one and the
+// 16 bits below, and the window's place is added to the integer part.
 module mbt_tlm_esn0
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
@@ -25,6 +27,8 @@ module mbt_tlm_esn0
   localparam int unsigned HALF_W = POWER_W / 2;
   localparam int unsigned ACC_W = 72;
   localparam int unsigned LOG_W = 64;
+  localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned GROUP_W = 16;
   localparam int unsigned SQUARE_SHIFT = 20;
   localparam int unsigned BLOCK_BASE = 6;
   localparam int unsigned FRAC_W = 16;
@@ -230,18 +234,22 @@ module mbt_tlm_esn0
 
   // Block end sequence
   // One-hot steps from the last square: two clocks for the sum carries, the
-  // two logs, the exponent sums, the table and the interpolation.
-  localparam int unsigned STEPS = 16;
-  localparam int unsigned LOG2_IN = 3;
-  localparam int unsigned LOG4_IN = 4;
-  localparam int unsigned LOG2_OUT = 9;
-  localparam int unsigned LOG4_OUT = 10;
-  localparam int unsigned X_STEP = 11;
-  localparam int unsigned INDEX_STEP = 12;
-  localparam int unsigned TABLE_STEP = 13;
-  localparam int unsigned MULT_STEP = 14;
-  localparam int unsigned PRODUCT_STEP = 15;
-  localparam int unsigned OUTPUT_STEP = 16;
+  // windows, the two logs, the exponent sums, the table and the
+  // interpolation.
+  localparam int unsigned STEPS = 18;
+  localparam int unsigned WINDOW2_STEP = 3;
+  localparam int unsigned WINDOW4_STEP = 4;
+  localparam int unsigned LOG2_IN = 4;
+  localparam int unsigned LOG4_IN = 5;
+  localparam int unsigned LOG2_OUT = 10;
+  localparam int unsigned LOG4_OUT = 11;
+  localparam int unsigned X_STEP = 12;
+  localparam int unsigned INDEX_STEP = 13;
+  localparam int unsigned TABLE_STEP = 14;
+  localparam int unsigned DELTA_STEP = 15;
+  localparam int unsigned MULT_STEP = 16;
+  localparam int unsigned PRODUCT_STEP = 17;
+  localparam int unsigned OUTPUT_STEP = 18;
 
   logic [STEPS-1:0] step_q;
   logic [      3:0] end_log2_q;
@@ -260,30 +268,65 @@ module mbt_tlm_esn0
     end
   end
 
-  // Logs
-  logic             log_valid;
-  logic [LOG_W-1:0] log_value;
-  logic             log_valid_out;
-  logic [      5:0] log_int;
-  logic [FRAC_W-1:0] log_frac;
-  logic             log_zero;
-  logic [X_W-1:0]   log2_q;
-  logic [X_W-1:0]   log4_q;
-  logic             zero_q;
+  // Windows
+  // The window starts 0, 16 or 32 bits up, so that it holds the 16-bit group
+  // of the leading one and the group below it.
+  logic [   LOG_W-1:0] sum_value;
+  logic [WINDOW_W-1:0] window;
+  logic [         5:0] window_shift;
+  logic [WINDOW_W-1:0] window_q;
+  logic [         5:0] shift2_q;
+  logic [         5:0] shift4_q;
 
   logic unused_sum_bits;
   assign unused_sum_bits = ^{sum2[ACC_W-1:LOG_W], sum4[ACC_W-1:LOG_W]};
 
+  assign sum_value = step_q[WINDOW2_STEP-1] ? LOG_W'(sum2) : LOG_W'(sum4);
+
+  always_comb begin
+    if (sum_value[LOG_W-1-:GROUP_W] != '0) begin
+      window       = sum_value[LOG_W-1-:WINDOW_W];
+      window_shift = 6'(2 * GROUP_W);
+    end else if (sum_value[LOG_W-GROUP_W-1-:GROUP_W] != '0) begin
+      window       = sum_value[LOG_W-GROUP_W-1-:WINDOW_W];
+      window_shift = 6'(GROUP_W);
+    end else begin
+      window       = sum_value[WINDOW_W-1:0];
+      window_shift = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[WINDOW2_STEP-1] || step_q[WINDOW4_STEP-1]) begin
+      window_q <= window;
+    end
+    if (step_q[WINDOW2_STEP-1]) begin
+      shift2_q <= window_shift;
+    end
+    if (step_q[WINDOW4_STEP-1]) begin
+      shift4_q <= window_shift;
+    end
+  end
+
+  // Logs
+  logic              log_valid;
+  logic              log_valid_out;
+  logic [       5:0] log_int;
+  logic [FRAC_W-1:0] log_frac;
+  logic              log_zero;
+  logic [   X_W-1:0] log2_q;
+  logic [   X_W-1:0] log4_q;
+  logic              zero_q;
+
   assign log_valid = step_q[LOG2_IN-1] || step_q[LOG4_IN-1];
-  assign log_value = step_q[LOG2_IN-1] ? LOG_W'(sum2) : LOG_W'(sum4);
 
   mbt_log2 #(
-      .IN_W(LOG_W)
+      .IN_W(WINDOW_W)
   ) u_log2 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(log_valid),
-      .value_i(log_value),
+      .value_i(window_q),
       .valid_o(log_valid_out),
       .int_o  (log_int),
       .frac_o (log_frac),
@@ -327,11 +370,11 @@ module mbt_tlm_esn0
       x_q      <= '0;
     end else begin
       if (step_q[LOG2_OUT-1]) begin
-        log2_q <= X_W'({log_int, log_frac});
+        log2_q <= X_W'({log_int + shift2_q, log_frac});
         zero_q <= log_zero;
       end
       if (step_q[LOG4_OUT-1]) begin
-        log4_q   <= X_W'({log_int, log_frac});
+        log4_q   <= X_W'({log_int + shift4_q, log_frac});
         zero_q   <= zero_q || log_zero;
         offset_q <= offset_sum;
       end
@@ -342,58 +385,65 @@ module mbt_tlm_esn0
   end
 
   // Table and interpolation
-  localparam int unsigned INDEX_W = 9;
+  // An x of 1 or more reads the last entry, G[256], with a zero fraction.
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned TABLE_INDEX_W = INDEX_W + 1;
   localparam int unsigned PRODUCT_W = 25;
   localparam int unsigned KEEP_W = 21;
+  localparam logic [INDEX_W-1:0] INDEX_LAST = '1;
 
   logic [ INDEX_W-1:0] index_q;
+  logic                top_q;
   logic [         7:0] fraction_q;
   logic                floor_q;
+  logic signed [15:0] base;
+  logic signed [15:0] upper;
   logic signed [15:0] base_q;
+  logic signed [15:0] upper_q;
   logic signed [16:0] delta_q;
-  logic signed [15:0] base_p_q;
-  logic signed [15:0] base_pp_q;
-  logic signed [16:0] delta;
   logic [ PRODUCT_W-1:0] product_sum;
   logic [ PRODUCT_W-1:0] product_carry;
   logic [    KEEP_W-1:0] product;
   logic [    KEEP_W-1:0] product_q;
   logic                  unused_carry_2;
-  logic [ INDEX_W-1:0] index_next;
 
-  assign index_next = (index_q == INDEX_W'(ESN0_ENTRIES - 1)) ? index_q : index_q + INDEX_W'(1);
-  assign delta      = 17'(ESN0_DB[index_next]) - 17'(ESN0_DB[index_q]);
+  assign base  = top_q ? DB_FLOOR : ESN0_DB[TABLE_INDEX_W'(index_q)];
+  assign upper = (top_q || index_q == INDEX_LAST) ? DB_FLOOR
+      : ESN0_DB[TABLE_INDEX_W'(index_q + INDEX_W'(1))];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q    <= '0;
+      top_q      <= 1'b0;
       fraction_q <= '0;
       floor_q    <= 1'b0;
       base_q     <= '0;
+      upper_q    <= '0;
       delta_q    <= '0;
-      base_p_q   <= '0;
-      base_pp_q  <= '0;
       product_q  <= '0;
     end else begin
       if (step_q[INDEX_STEP-1]) begin
         floor_q <= zero_q;
+        top_q   <= 1'b0;
         if (x_q[X_W-1]) begin
           index_q    <= '0;
           fraction_q <= '0;
         end else if (|x_q[X_W-2:FRAC_W]) begin
-          index_q    <= INDEX_W'(ESN0_ENTRIES - 1);
+          index_q    <= '0;
+          top_q      <= 1'b1;
           fraction_q <= '0;
         end else begin
-          index_q    <= INDEX_W'(x_q[15:8]);
+          index_q    <= x_q[15:8];
           fraction_q <= x_q[7:0];
         end
       end
       if (step_q[TABLE_STEP-1]) begin
-        base_q  <= ESN0_DB[index_q];
-        delta_q <= delta;
+        base_q  <= base;
+        upper_q <= upper;
       end
-      base_p_q  <= base_q;
-      base_pp_q <= base_p_q;
+      if (step_q[DELTA_STEP-1]) begin
+        delta_q <= 17'(upper_q) - 17'(base_q);
+      end
       if (step_q[PRODUCT_STEP-1]) begin
         product_q <= product;
       end
@@ -437,7 +487,7 @@ module mbt_tlm_esn0
     end else begin
       valid_o <= step_q[OUTPUT_STEP-1];
       if (step_q[OUTPUT_STEP-1]) begin
-        esn0_o <= floor_q ? DB_FLOOR : base_pp_q + 16'($signed(product_q) >>> 8);
+        esn0_o <= floor_q ? DB_FLOOR : base_q + 16'($signed(product_q) >>> 8);
       end
     end
   end
