@@ -290,8 +290,8 @@ Sweep
 The sweep steps the NCO around a frame that moves like the predicted carrier.
 The frame frequency is loaded with ``NOMINAL`` and its rate with
 ``NOMINAL_RATE`` at every host load (see :doc:`interface`), and from then on
-it advances by its rate in every clock with ``adc_valid_i`` high, as the NCO
-does when nobody writes it. A
+it advances by its rate one clock after every clock with ``adc_valid_i``
+high, as the NCO does when nobody writes it. A
 timeout in HOLD moves the frame to the NCO's frequency and rate at the
 entry to PULL_IN, so a lost carrier is searched for around the place where it
 was held.

@@ -1,8 +1,9 @@
 // Sweep writer of the telemetry NCO. A frame frequency follows the predicted
-// carrier at its own rate, and each sweep step writes the NCO in add mode so
-// that it lands on the frame plus the step offset, at the frame rate. The
-// offset k x step comes from a shift-add multiply, and the 64-bit sums are
-// formed 22 bits a clock, so one step takes 22 clocks.
+// carrier at its own rate, one clock behind the ADC valid, and each sweep step
+// writes the NCO in add mode so that it lands on the frame plus the step
+// offset, at the frame rate. The offset k x step comes from a shift-add
+// multiply, and the 64-bit sums are formed 22 bits a clock, so one step takes
+// 22 clocks.
 module mbt_tlm_sweep
   import mbt_pkg::*;
 (
@@ -51,23 +52,59 @@ module mbt_tlm_sweep
   // -------------------------------------------------------------------------
   // Frame accumulator, carries registered between chunks
   // -------------------------------------------------------------------------
+  // The ADC valid only loads the addend register, which the frame adds in
+  // the next clock. The addend of the two pause clocks is dropped.
   logic [CHUNK0_W-1:0] frame0_q;
   logic [CHUNK1_W-1:0] frame1_q;
   logic [CHUNK2_W-1:0] frame2_q;
   logic                carry0_q;
   logic                carry1_q;
   rate_t               frame_rate_q;
+  rate_t               addend_q;
   logic [  FREQ_W-1:0] addend;
-  logic [  CHUNK0_W:0] frame0_sum;
-  logic [  CHUNK1_W:0] frame1_sum;
+  logic [CHUNK0_W-1:0] frame0_sum;
+  logic                frame0_carry;
+  logic [CHUNK1_W-1:0] frame1_sum;
+  logic                frame1_carry;
+  logic [CHUNK2_W-1:0] frame2_sum;
+  logic                unused_frame2_carry;
   logic                busy_q;
   logic [ TIMER_W-1:0] timer_q;
-  logic                pause;
+  logic                pause_next;
 
-  assign pause = busy_q && timer_q >= PAUSE_FIRST && timer_q <= PAUSE_LAST;
-  assign addend = (advance_i && !pause) ? FREQ_W'(frame_rate_q) : '0;
-  assign frame0_sum = {1'b0, frame0_q} + {1'b0, addend[LOW1-1:0]};
-  assign frame1_sum = {1'b0, frame1_q} + {1'b0, addend[LOW2-1:LOW1]} + (CHUNK1_W + 1)'(carry0_q);
+  assign pause_next = !start_i && busy_q && timer_q >= PAUSE_FIRST - TIMER_W'(1)
+      && timer_q <= PAUSE_LAST - TIMER_W'(1);
+  assign addend = FREQ_W'(addend_q);
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK0_W)
+  ) u_frame0_add (
+      .a_i    (frame0_q),
+      .b_i    (addend[LOW1-1:0]),
+      .carry_i(1'b0),
+      .sum_o  (frame0_sum),
+      .carry_o(frame0_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK1_W)
+  ) u_frame1_add (
+      .a_i    (frame1_q),
+      .b_i    (addend[LOW2-1:LOW1]),
+      .carry_i(carry0_q),
+      .sum_o  (frame1_sum),
+      .carry_o(frame1_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(CHUNK2_W)
+  ) u_frame2_add (
+      .a_i    (frame2_q),
+      .b_i    (addend[FREQ_W-1:LOW2]),
+      .carry_i(carry1_q),
+      .sum_o  (frame2_sum),
+      .carry_o(unused_frame2_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,15 +114,18 @@ module mbt_tlm_sweep
       carry0_q     <= 1'b0;
       carry1_q     <= 1'b0;
       frame_rate_q <= '0;
+      addend_q     <= '0;
     end else if (load_i || recentre_i) begin
       {frame2_q, frame1_q, frame0_q} <= load_i ? load_freq_i : nco_freq_i;
       carry0_q     <= 1'b0;
       carry1_q     <= 1'b0;
       frame_rate_q <= load_i ? load_rate_i : nco_rate_i;
+      addend_q     <= '0;
     end else begin
-      {carry0_q, frame0_q} <= frame0_sum;
-      {carry1_q, frame1_q} <= frame1_sum;
-      frame2_q <= frame2_q + addend[FREQ_W-1:LOW2] + CHUNK2_W'(carry1_q);
+      {carry0_q, frame0_q} <= {frame0_carry, frame0_sum};
+      {carry1_q, frame1_q} <= {frame1_carry, frame1_sum};
+      frame2_q <= frame2_sum;
+      addend_q <= (advance_i && !pause_next) ? frame_rate_q : '0;
     end
   end
 
@@ -147,11 +187,11 @@ module mbt_tlm_sweep
   // Write: frame + offset - NCO frequency, frame rate - NCO rate
   // -------------------------------------------------------------------------
   // Subtractions are formed as inverted operands with the ones added at the
-  // bottom of chunk 0, two of them for a negative offset.
+  // bottom of chunk 0, two of them for a negative offset. The operands shift
+  // down by a chunk after each sum, so every chunk adds the low bits.
   logic [FREQ_W-1:0] frame_op_q;
   logic [FREQ_W-1:0] offset_op_q;
   logic [FREQ_W-1:0] nco_op_q;
-  logic [       1:0] carry_in_q;
   logic [RATE_W-1:0] rate_a_q;
   logic [RATE_W-1:0] rate_b_q;
   logic [FREQ_W-1:0] delta_q;
@@ -161,41 +201,49 @@ module mbt_tlm_sweep
   logic [FREQ_W-1:0] offset;
   logic [      23:0] chunk_sum;
   logic [RATE_HALF:0] rate_sum;
+  logic [      23:0] chunk_sum_word;
+  logic [      23:0] chunk_carry_word;
+  logic              unused_chunk_carry;
 
   // The sweep check keeps j x step below 2^31, so bits 31:0 of it hold the
   // whole offset
   assign offset = {magnitude_hi_q[RATE_W-MAG_HALF-1:0], magnitude_lo_q, 32'd0};
 
-  always_comb begin
-    chunk_sum = '0;
-    rate_sum  = '0;
-    unique case (timer_q)
-      SUM0: begin
-        chunk_sum = 24'(frame_op_q[LOW1-1:0]) + 24'(offset_op_q[LOW1-1:0]) +
-            24'(nco_op_q[LOW1-1:0]) + 24'(carry_in_q);
-        rate_sum = (RATE_HALF + 1)'(rate_a_q[RATE_HALF-1:0]) +
-            (RATE_HALF + 1)'(rate_b_q[RATE_HALF-1:0]) + (RATE_HALF + 1)'(1);
-      end
-      SUM1: begin
-        chunk_sum = 24'(frame_op_q[LOW2-1:LOW1]) + 24'(offset_op_q[LOW2-1:LOW1]) +
-            24'(nco_op_q[LOW2-1:LOW1]) + 24'(sum_carry_q);
-        rate_sum = (RATE_HALF + 1)'(rate_a_q[RATE_W-1:RATE_HALF]) +
-            (RATE_HALF + 1)'(rate_b_q[RATE_W-1:RATE_HALF]) + (RATE_HALF + 1)'(rate_carry_q);
-      end
-      SUM2: begin
-        chunk_sum = 24'(frame_op_q[FREQ_W-1:LOW2]) + 24'(offset_op_q[FREQ_W-1:LOW2]) +
-            24'(nco_op_q[FREQ_W-1:LOW2]) + 24'(sum_carry_q);
-      end
-      default: ;
-    endcase
-  end
+  mbt_carry_save_tree #(
+      .ROWS (4),
+      .WIDTH(24)
+  ) u_chunk_tree (
+      .rows_i ({24'(frame_op_q[CHUNK0_W-1:0]), 24'(offset_op_q[CHUNK0_W-1:0]),
+                24'(nco_op_q[CHUNK0_W-1:0]), 24'(sum_carry_q)}),
+      .sum_o  (chunk_sum_word),
+      .carry_o(chunk_carry_word)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_chunk_add (
+      .a_i    (chunk_sum_word),
+      .b_i    (chunk_carry_word),
+      .carry_i(1'b0),
+      .sum_o  (chunk_sum),
+      .carry_o(unused_chunk_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(RATE_HALF)
+  ) u_rate_add (
+      .a_i    (rate_a_q[RATE_HALF-1:0]),
+      .b_i    (rate_b_q[RATE_HALF-1:0]),
+      .carry_i(rate_carry_q),
+      .sum_o  (rate_sum[RATE_HALF-1:0]),
+      .carry_o(rate_sum[RATE_HALF])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_op_q   <= '0;
       offset_op_q  <= '0;
       nco_op_q     <= '0;
-      carry_in_q   <= '0;
       rate_a_q     <= '0;
       rate_b_q     <= '0;
       delta_q      <= '0;
@@ -208,23 +256,32 @@ module mbt_tlm_sweep
       if (busy_q) begin
         unique case (timer_q)
           CAPTURE: begin
-            frame_op_q  <= {frame2_q, frame1_q, frame0_q};
-            offset_op_q <= negative_q ? ~offset : offset;
-            nco_op_q    <= ~nco_freq_i;
-            carry_in_q  <= negative_q ? 2'd2 : 2'd1;
-            rate_a_q    <= frame_rate_q;
-            rate_b_q    <= ~nco_rate_i;
+            frame_op_q   <= {frame2_q, frame1_q, frame0_q};
+            offset_op_q  <= negative_q ? ~offset : offset;
+            nco_op_q     <= ~nco_freq_i;
+            sum_carry_q  <= negative_q ? 2'd2 : 2'd1;
+            rate_a_q     <= frame_rate_q;
+            rate_b_q     <= ~nco_rate_i;
+            rate_carry_q <= 1'b1;
           end
           SUM0: begin
             delta_q[LOW1-1:0] <= chunk_sum[CHUNK0_W-1:0];
             sum_carry_q <= chunk_sum[CHUNK0_W+1:CHUNK0_W];
             rate_delta_q[RATE_HALF-1:0] <= rate_sum[RATE_HALF-1:0];
             rate_carry_q <= rate_sum[RATE_HALF];
+            frame_op_q <= frame_op_q >> CHUNK0_W;
+            offset_op_q <= offset_op_q >> CHUNK0_W;
+            nco_op_q <= nco_op_q >> CHUNK0_W;
+            rate_a_q <= rate_a_q >> RATE_HALF;
+            rate_b_q <= rate_b_q >> RATE_HALF;
           end
           SUM1: begin
             delta_q[LOW2-1:LOW1] <= chunk_sum[CHUNK1_W-1:0];
             sum_carry_q <= chunk_sum[CHUNK1_W+1:CHUNK1_W];
             rate_delta_q[RATE_W-1:RATE_HALF] <= rate_sum[RATE_HALF-1:0];
+            frame_op_q <= frame_op_q >> CHUNK1_W;
+            offset_op_q <= offset_op_q >> CHUNK1_W;
+            nco_op_q <= nco_op_q >> CHUNK1_W;
           end
           SUM2: begin
             delta_q[FREQ_W-1:LOW2] <= chunk_sum[CHUNK2_W-1:0];
