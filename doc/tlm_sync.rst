@@ -489,13 +489,13 @@ Path                                                   Clocks
 ``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 76
 last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 17
 ``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 20
-last input of a block to ``error_o.valid``             BE_LATENCY = 208 + writes
+last input of a block to ``error_o.valid``             BE_LATENCY = 210 + writes
 =====================================================  =======================
 
 A latency of L means that an input valid in clock n gives an output valid in
 clock n + L. The band-edge path is the one exception to a fixed latency,
 because each input sample written while a band-edge output is computed delays
-it by a clock. With inputs 76 clocks apart it is 211 clocks. The unit testbench
+it by a clock. With inputs 76 clocks apart it is 213 clocks. The unit testbench
 (``python3 dv/run.py tlm_sync``) measures these figures. The loop output of a timing
 update is in force before the next input sample, which the assertion
 ``timing_update_in_time_a`` checks at the 76-clock spacing. An on-time interpolant found

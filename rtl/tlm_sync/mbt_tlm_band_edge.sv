@@ -327,22 +327,32 @@ module mbt_tlm_band_edge
   end
 
   // Block sum, two 24-bit chunks
+  // The lower chunk takes d in the clock after the difference. The top bits
+  // of d are added a clock later with the registered carry (the difference
+  // words hold until the next output), and the upper chunk then takes them in
+  // two 12-bit halves, so the block sum is complete four clocks later.
+  localparam int unsigned TOP_W = DIFF_W - CHUNK_W;
+  localparam int unsigned HALF_W = CHUNK_W / 2;
+
   logic [ CHUNK_W-1:0] diff_low;
   logic                diff_low_carry;
+  logic                diff_low_carry_q;
+  logic [   TOP_W-1:0] diff_top;
+  logic                unused_diff_top_carry;
   logic [ CHUNK_W-1:0] acc_low_q;
   logic [ CHUNK_W-1:0] acc_high_q;
   logic [ CHUNK_W-1:0] acc_low_next;
   logic                acc_low_carry;
   logic                acc_low_carry_q;
   logic [ CHUNK_W-1:0] diff_high_q;
-  logic                low_valid_q;
-  logic                high_valid_q;
+  logic [         3:0] sum_stage_q;
   logic                block_first_q;
   logic                block_last_q;
   logic                block_last_low_q;
+  logic                restart_q;
+  logic                acc_middle_carry_q;
   logic [ BLOCK_W-1:0] block_count_q;
   logic [ BLOCK_W-1:0] block_end;
-  logic                unused_diff_carry;
 
   assign block_end = BLOCK_W'((BLOCK_W + 1)'(1) << cfg_i.be_block_log2) - BLOCK_W'(1);
 
@@ -356,36 +366,15 @@ module mbt_tlm_band_edge
       .carry_o(diff_low_carry)
   );
 
-  // Both carries into the top bits are added ahead, and the low carry selects
-  localparam int unsigned TOP_W = DIFF_W - CHUNK_W;
-
-  logic [TOP_W-1:0] diff_top;
-  logic [TOP_W-1:0] diff_top_plain;
-  logic [TOP_W-1:0] diff_top_carried;
-  logic             unused_top_plain_carry;
-  logic             unused_top_carried_carry;
-
   mbt_prefix_add #(
       .WIDTH(TOP_W)
   ) u_diff_top_add (
       .a_i    (diff_sum_q[DIFF_W-1:CHUNK_W]),
       .b_i    (diff_carry_q[DIFF_W-1:CHUNK_W]),
-      .carry_i(1'b0),
-      .sum_o  (diff_top_plain),
-      .carry_o(unused_top_plain_carry)
+      .carry_i(diff_low_carry_q),
+      .sum_o  (diff_top),
+      .carry_o(unused_diff_top_carry)
   );
-
-  mbt_prefix_add #(
-      .WIDTH(TOP_W)
-  ) u_diff_top_carried_add (
-      .a_i    (diff_sum_q[DIFF_W-1:CHUNK_W]),
-      .b_i    (diff_carry_q[DIFF_W-1:CHUNK_W]),
-      .carry_i(1'b1),
-      .sum_o  (diff_top_carried),
-      .carry_o(unused_top_carried_carry)
-  );
-
-  assign diff_top = diff_low_carry ? diff_top_carried : diff_top_plain;
 
   mbt_prefix_add #(
       .WIDTH(CHUNK_W)
@@ -397,50 +386,72 @@ module mbt_tlm_band_edge
       .carry_o(acc_low_carry)
   );
 
-  logic [CHUNK_W-1:0] acc_high_next;
-  logic               unused_acc_high_carry;
+  // The restart of the upper half is kept from the lower half's clock,
+  // because block_last_q moves on in that clock
+  logic [HALF_W-1:0] acc_middle_next;
+  logic              acc_middle_carry;
+  logic [HALF_W-1:0] acc_top_next;
+  logic              unused_acc_top_carry;
 
   mbt_prefix_add #(
-      .WIDTH(CHUNK_W)
-  ) u_acc_high_add (
-      .a_i    (block_last_q ? '0 : acc_high_q),
-      .b_i    (diff_high_q),
+      .WIDTH(HALF_W)
+  ) u_acc_middle_add (
+      .a_i    (block_last_q ? '0 : acc_high_q[HALF_W-1:0]),
+      .b_i    (diff_high_q[HALF_W-1:0]),
       .carry_i(acc_low_carry_q),
-      .sum_o  (acc_high_next),
-      .carry_o(unused_acc_high_carry)
+      .sum_o  (acc_middle_next),
+      .carry_o(acc_middle_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(HALF_W)
+  ) u_acc_top_add (
+      .a_i    (restart_q ? '0 : acc_high_q[CHUNK_W-1:HALF_W]),
+      .b_i    (diff_high_q[CHUNK_W-1:HALF_W]),
+      .carry_i(acc_middle_carry_q),
+      .sum_o  (acc_top_next),
+      .carry_o(unused_acc_top_carry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_valid_q      <= 1'b0;
-      high_valid_q     <= 1'b0;
-      block_first_q    <= 1'b1;
-      block_last_q     <= 1'b0;
-      block_last_low_q <= 1'b0;
-      block_count_q    <= '0;
-      acc_low_q        <= '0;
-      acc_high_q       <= '0;
-      acc_low_carry_q  <= 1'b0;
-      diff_high_q      <= '0;
+      sum_stage_q        <= '0;
+      block_first_q      <= 1'b1;
+      block_last_q       <= 1'b0;
+      block_last_low_q   <= 1'b0;
+      restart_q          <= 1'b0;
+      block_count_q      <= '0;
+      acc_low_q          <= '0;
+      acc_high_q         <= '0;
+      acc_low_carry_q    <= 1'b0;
+      acc_middle_carry_q <= 1'b0;
+      diff_low_carry_q   <= 1'b0;
+      diff_high_q        <= '0;
     end else if (clear_i) begin
-      low_valid_q   <= 1'b0;
-      high_valid_q  <= 1'b0;
+      sum_stage_q   <= '0;
       block_first_q <= 1'b1;
       block_count_q <= '0;
     end else begin
-      low_valid_q  <= diff_valid_q;
-      high_valid_q <= low_valid_q;
+      sum_stage_q <= {sum_stage_q[2:0], diff_valid_q};
       if (diff_valid_q) begin
         acc_low_q        <= acc_low_next;
         acc_low_carry_q  <= acc_low_carry;
-        diff_high_q      <= CHUNK_W'($signed(diff_top));
+        diff_low_carry_q <= diff_low_carry;
         block_first_q    <= block_count_q == block_end;
         block_last_low_q <= block_count_q == block_end;
         block_count_q    <= (block_count_q == block_end) ? '0 : block_count_q + BLOCK_W'(1);
       end
-      if (low_valid_q) begin
-        acc_high_q   <= acc_high_next;
-        block_last_q <= block_last_low_q;
+      if (sum_stage_q[0]) begin
+        diff_high_q <= CHUNK_W'($signed(diff_top));
+      end
+      if (sum_stage_q[1]) begin
+        acc_high_q[HALF_W-1:0] <= acc_middle_next;
+        acc_middle_carry_q     <= acc_middle_carry;
+        restart_q              <= block_last_q;
+        block_last_q           <= block_last_low_q;
+      end
+      if (sum_stage_q[2]) begin
+        acc_high_q[CHUNK_W-1:HALF_W] <= acc_top_next;
       end
     end
   end
@@ -463,8 +474,8 @@ module mbt_tlm_band_edge
       shifted_q     <= '0;
       error_o       <= '0;
     end else begin
-      shift_valid_q <= high_valid_q && block_last_q && !clear_i;
-      if (high_valid_q && block_last_q) begin
+      shift_valid_q <= sum_stage_q[3] && block_last_q && !clear_i;
+      if (sum_stage_q[3] && block_last_q) begin
         shifted_q <= acc_total >>> (6'(cfg_i.be_block_log2) + 6'd8);
       end
       error_o.valid <= shift_valid_q && !clear_i;
@@ -494,7 +505,7 @@ module mbt_tlm_band_edge
   `MBT_ASSERT(be_spacing_a, sample_i.valid |-> since_input_q >= SPACING, clk_i, rst_ni)
 `endif
   `MBT_ASSERT(be_idle_at_trigger_a, trigger |-> !busy_q, clk_i, rst_ni)
-  `MBT_ASSERT(be_no_overlap_a, diff_valid_q |-> !low_valid_q && !high_valid_q, clk_i, rst_ni)
+  `MBT_ASSERT(be_no_overlap_a, diff_valid_q |-> sum_stage_q == '0, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(be_valid_known_a, error_o.valid, clk_i, rst_ni)
 
 endmodule
