@@ -346,7 +346,7 @@ per error LSB. Both must be positive.
 
 nu is the integrator (Q0.32 step units, the same units as ``step``). ``sat_o``
 pulses for one clock on an update where nu' or p was limited. ``flag_o`` is a
-level, high while |nu| > ``int_flag``, and is updated with nu.
+level, high while |nu| > ``int_flag``, and follows nu two clocks later.
 ``rate_offset_o`` is nu, sign-extended, so the symbol-rate offset is
 ``rate_offset_o / step`` (positive when the symbols arrive faster than
 nominal).
@@ -485,17 +485,17 @@ Latency
 =====================================================  =======================
 Path                                                   Clocks
 =====================================================  =======================
-``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 9
+``sample_i.valid`` to ``sample_o.valid`` (AGC)         AGC_LATENCY = 10
 ``sample_i.valid`` to ``sample_o.valid`` (MF)          MF_LATENCY = 76
 last ``mf_i`` of a block to the new ``gain_o``         GAIN_LATENCY = 17
 ``sample_i.valid`` to ``interp_o.valid`` (timing)      TIMING_LATENCY = 20
-last input of a block to ``error_o.valid``             BE_LATENCY = 208 + writes
+last input of a block to ``error_o.valid``             BE_LATENCY = 210 + writes
 =====================================================  =======================
 
 A latency of L means that an input valid in clock n gives an output valid in
 clock n + L. The band-edge path is the one exception to a fixed latency,
 because each input sample written while a band-edge output is computed delays
-it by a clock. With inputs 76 clocks apart it is 211 clocks. The unit testbench
+it by a clock. With inputs 76 clocks apart it is 213 clocks. The unit testbench
 (``python3 dv/run.py tlm_sync``) measures these figures. The loop output of a timing
 update is in force before the next input sample, which the assertion
 ``timing_update_in_time_a`` checks at the 76-clock spacing. An on-time interpolant found
