@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Register sets for the commit-check test, each with the SHADOW_CHECK value
-that the rules of the interface page give for it."""
+that the rules of the interface page give for it, and the register map's
+accesses for the register test."""
 
 import argparse
 import math
@@ -232,6 +233,100 @@ def writes(s):
     ]
 
 
+# Register map of the interface page: offset, writable fields (high, low bit), reset value
+def field_mask(*fields):
+    mask = 0
+    for high, low in fields:
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    return mask
+
+
+FULL = (31, 0)
+CONFIG = [
+    (0x100, field_mask((9, 0), (21, 16)), 0x0015_0032),
+    (0x104, field_mask((17, 0)), 0x36F9C),
+    (0x108, field_mask((1, 0), (10, 8)), 0),
+    (0x10C, field_mask((23, 0)), 0),
+    (0x110, field_mask(FULL), 0),
+    (0x114, field_mask(FULL), 0x8000_0000),
+    (0x118, field_mask(FULL), 0xFFFF_FFFF),
+    (0x11C, field_mask(FULL), 0x7FFF_FFFF),
+    (0x140, field_mask((15, 0), (19, 16), (23, 20)), 0x1A00),
+    (0x144, field_mask((15, 0), (31, 16)), 0),
+    (0x150, field_mask(FULL), 0x5555_5555),
+    (0x154, field_mask((23, 0)), 0x60_0000),
+    (0x158, field_mask(FULL), 0x7B31_7DD0),
+    (0x15C, field_mask(FULL), 0x691F_FE16),
+    (0x160, field_mask((23, 0)), 0),
+    (0x164, field_mask((23, 0)), 0),
+    (0x168, field_mask((23, 0)), 0),
+    (0x170, field_mask((0, 0)), 0),
+    (0x174, field_mask(FULL), 0),
+    (0x178, field_mask(FULL), 0),
+    (0x17C, field_mask(FULL), 0),
+    (0x180, field_mask(FULL), 0),
+    (0x184, field_mask(FULL), 0),
+    (0x188, field_mask((0, 0), (7, 4), (31, 16)), 0),
+    (0x18C, field_mask((15, 0), (31, 16)), 0x0001_0000),
+    (0x190, field_mask((15, 0), (31, 16)), 0x0001_FFFF),
+    (0x194, field_mask((19, 0)), 0x258),
+    (0x198, field_mask((19, 0)), 0x190),
+    (0x19C, field_mask((3, 0)), 0),
+    (0x1A0, field_mask(FULL), 0),
+    (0x1A4, field_mask(FULL), 0),
+    (0x1A8, field_mask((3, 0), (7, 4)), 0),
+    (0x1C0, field_mask(FULL), 0),
+    (0x1C4, field_mask(FULL), 0),
+    (0x1C8, field_mask(FULL), 0),
+    (0x1CC, field_mask(FULL), 0),
+    (0x1D0, field_mask((7, 0)), 0),
+    (0x1D4, field_mask((15, 0), (31, 16)), 0x0040_0400),
+    (0x1D8, field_mask((15, 0), (31, 16)), 0x0400_0400),
+    (0x1E0, field_mask((10, 0), (19, 16), (24, 24), (25, 25), (26, 26)), 0x0700_0100),
+    (0x1E4, field_mask(FULL), 0),
+    (0x060, field_mask((29, 0)), 0x23C3_4600),
+    (0x064, field_mask((29, 0)), 0xEA60),
+]
+for bank in (0x200, 0x300, 0x400):
+    for k in range(33):
+        reset = 0x1FFFF if bank == 0x200 and k == 32 else 0
+        CONFIG.append((bank + 4 * k, field_mask((17, 0)), reset))
+
+# Read-only and write-only registers that read as constants with the bench's idle status
+READ_ONLY = [(0x000, 0x4D42_5454), (0x004, 0x0001_0000)]
+READ_ONLY += [(address, 0) for address in range(0x010, 0x044, 4) if address != 0x014]
+WRITE_ONLY = [0x00C, 0x068, 0x06C, 0x074]
+UNMAPPED = [0x044, 0x070, 0x120, 0x148, 0x16C, 0x284, 0x384, 0x484, 0x488, 0xFFC]
+
+
+def register_lines(rng):
+    lines = []
+
+    # Reset values
+    for address, mask, reset in CONFIG:
+        lines.append(f"r {address:03x} {reset:08x}")
+    for address, value in READ_ONLY:
+        lines.append(f"r {address:03x} {value:08x}")
+    for address in WRITE_ONLY:
+        lines.append(f"r {address:03x} 00000000")
+
+    # Random words read back through the field masks
+    words = {address: rng.getrandbits(32) for address, _, _ in CONFIG}
+    for address, _, _ in CONFIG:
+        lines.append(f"w {address:03x} {words[address]:08x}")
+    for address, mask, _ in CONFIG:
+        lines.append(f"r {address:03x} {words[address] & mask:08x}")
+
+    # Unmapped addresses and writes to read-only registers
+    for address in UNMAPPED:
+        lines.append(f"e {address:03x}")
+        lines.append(f"x {address:03x}")
+    for address, _ in READ_ONLY:
+        if address != 0x014:
+            lines.append(f"x {address:03x}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -245,6 +340,8 @@ def main():
             for address, data in writes(case):
                 lines.append(f"w {address:03x} {data & 0xFFFFFFFF:08x}")
             lines.append(f"e {expected_fail(case):08x}")
+    elif args.test == "registers":
+        lines = register_lines(rng)
     Path(args.out, "cases.txt").write_text("\n".join(lines) + "\n")
 
 

@@ -344,6 +344,43 @@ module tb_tlm_ctrl;
   endtask
 
   // -------------------------------------------------------------------------
+  // Register map: reset values, read-back through the field masks, errors
+  // -------------------------------------------------------------------------
+  task automatic run_registers(input string out_dir);
+    int fd;
+    string kind;
+    int unsigned address;
+    int unsigned data;
+    int unsigned accesses;
+
+    fd = $fopen({out_dir, "/cases.txt"}, "r");
+    if (fd == 0) begin
+      fail("no cases.txt");
+      return;
+    end
+    accesses = 0;
+    while ($fscanf(fd, "%s %h", kind, address) == 2) begin
+      unique case (kind)
+        "w": begin
+          void'($fscanf(fd, "%h", data));
+          u_apb.write(12'(address), data);
+        end
+        "r": begin
+          void'($fscanf(fd, "%h", data));
+          u_apb.read_check(12'(address), data, '1, "register");
+        end
+        "e": u_apb.expect_slverr(1'b0, 12'(address));
+        "x": u_apb.expect_slverr(1'b1, 12'(address), 32'hFFFF_FFFF);
+        default: fail({"unknown access ", kind});
+      endcase
+      accesses++;
+    end
+    $fclose(fd);
+    $display("tb_tlm_ctrl: %0d register accesses", accesses);
+    if (accesses < 400) fail("too few register accesses");
+  endtask
+
+  // -------------------------------------------------------------------------
   // Sequencer transitions and bounds
   // -------------------------------------------------------------------------
   localparam int unsigned SYMBOL = 600;
@@ -555,6 +592,7 @@ module tb_tlm_ctrl;
       "commit_checks": run_commit_checks(out_dir);
       "sequencer": run_sequencer();
       "sweep": run_sweep();
+      "registers": run_registers(out_dir);
       default: fail({"unknown test ", test_name});
     endcase
 
