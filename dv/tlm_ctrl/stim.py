@@ -310,6 +310,33 @@ def register_lines(rng):
     for address in WRITE_ONLY:
         lines.append(f"r {address:03x} 00000000")
 
+    # Host load in IDLE, seen through the captured NCO words
+    nominal = rng.getrandbits(64)
+    lines += [f"w 1c0 {nominal & 0xFFFFFFFF:08x}", f"w 1c4 {nominal >> 32:08x}", "w 1c8 00000000",
+              "w 00c 00000001", "i 20"]
+    lines += ["r 024 00000000", f"r 020 {nominal & 0xFFFFFFFF:08x}", f"r 024 {nominal >> 32:08x}",
+              "r 028 00000000"]
+
+    # Live status: the Es/N0 word changes only with a block end
+    esn0 = 0
+    for valid in (1, 0, 1):
+        gain, rate, error, metric, new_esn0 = (rng.getrandbits(w) for w in (16, 32, 16, 16, 16))
+        levels = rng.getrandbits(5) | 0b11000
+        if valid:
+            esn0 = new_esn0
+        lines.append(f"d {gain:04x} {rate:08x} {error:04x} {metric:04x} {new_esn0:04x} {valid} "
+                     f"{levels:02x}")
+        converged, handover, locked, alarm, timing_flag = ((levels >> bit) & 1 for bit in range(5))
+        status = converged << 8 | handover << 9 | locked << 11 | alarm << 12 | timing_flag << 13
+        lines += [f"r 018 {gain:08x}", f"r 01c {esn0 << 16 | metric:08x}", f"r 02c {rate:08x}",
+                  f"r 030 {error:08x}", f"m 010 {status:08x} {~(1 << 10) & 0xFFFFFFFF:08x}"]
+
+    # Sticky BE_ALARM and TIMING_FLAG stay set while their levels are high
+    flags = 1 << 15 | 1 << 11
+    lines += [f"m 014 {flags:08x} {flags:08x}", f"w 014 {flags:08x}", f"m 014 {flags:08x} {flags:08x}"]
+    lines += ["d 0000 00000000 0000 0000 0000 0 00", f"w 014 {flags:08x}", f"m 014 00000000 {flags:08x}"]
+    lines += [f"w 06c {rng.getrandbits(32):08x}", "r 06c 00000000"]
+
     # Random words read back through the field masks
     words = {address: rng.getrandbits(32) for address, _, _ in CONFIG}
     for address, _, _ in CONFIG:

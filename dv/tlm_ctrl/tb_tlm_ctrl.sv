@@ -369,6 +369,33 @@ module tb_tlm_ctrl;
           void'($fscanf(fd, "%h", data));
           u_apb.read_check(12'(address), data, '1, "register");
         end
+        "m": begin
+          logic [31:0] mask;
+          void'($fscanf(fd, "%h %h", data, mask));
+          u_apb.read_check(12'(address), data, mask, "register");
+        end
+        "i": repeat (address) @(posedge clk);
+        "d": begin
+          logic [31:0] rate;
+          logic [15:0] error, metric, esn0;
+          logic valid;
+          logic [4:0] levels;
+          void'($fscanf(fd, "%h %h %h %h %h %h", rate, error, metric, esn0, valid, levels));
+          status_drive.agc_gain       = 16'(address);
+          status_drive.rate_offset    = rate;
+          status_drive.be_error       = error;
+          status_drive.lock_metric    = metric;
+          status_drive.esn0_db        = esn0;
+          status_drive.esn0_valid     = valid;
+          status_drive.fll_converged  = levels[0];
+          status_drive.handover_done  = levels[1];
+          status_drive.carrier_locked = levels[2];
+          status_drive.be_alarm       = levels[3];
+          status_drive.timing_flag    = levels[4];
+          @(posedge clk);
+          status_drive.esn0_valid = 1'b0;
+          repeat (4) @(posedge clk);
+        end
         "e": u_apb.expect_slverr(1'b0, 12'(address));
         "x": u_apb.expect_slverr(1'b1, 12'(address), 32'hFFFF_FFFF);
         default: fail({"unknown access ", kind});
