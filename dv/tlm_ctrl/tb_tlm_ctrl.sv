@@ -392,7 +392,10 @@ module tb_tlm_ctrl;
           status_drive.carrier_locked = levels[2];
           status_drive.be_alarm       = levels[3];
           status_drive.timing_flag    = levels[4];
+          // The block-end pulse is dropped at the falling edge, so that the
+          // status register has taken it at exactly one rising edge.
           @(posedge clk);
+          @(negedge clk);
           status_drive.esn0_valid = 1'b0;
           repeat (4) @(posedge clk);
         end
