@@ -399,7 +399,7 @@ def model_esn0(trace):
     return results, exact
 
 
-def check_esn0(trace, checker):
+def check_esn0(trace, checker, reference=True):
     expected, exact = model_esn0(trace)
     got = [value for _, value in trace.esn0]
     if len(got) != len(expected):
@@ -407,9 +407,9 @@ def check_esn0(trace, checker):
     for number, (want, have) in enumerate(zip(expected, got)):
         if want != have:
             checker.fail(f"Es/N0 block {number}: got {have}, model {want}")
-    for number, (have, reference) in enumerate(zip(got, exact)):
-        if abs(have / 256 - reference) > 0.05:
-            checker.fail(f"Es/N0 block {number}: {have / 256:.3f} dB against M2M4 {reference:.3f} dB")
+    for number, (have, value) in enumerate(zip(got, exact)):
+        if reference and abs(have / 256 - value) > 0.05:
+            checker.fail(f"Es/N0 block {number}: {have / 256:.3f} dB against M2M4 {value:.3f} dB")
     print("Es/N0 blocks (dB):", " ".join(f"{v / 256:.2f}" for v in got))
     return got
 
@@ -475,7 +475,20 @@ def main():
             checker.fail("Costas loop not locked after the handover")
     if name == "alarm" and not seen["alarm"]:
         checker.fail("band-edge alarm never raised under a biased error")
-    if name.startswith("esn0_"):
+    # Clamped ends of the table: M2M4 in floating point has no finite value to compare
+    if name == "esn0_floor":
+        got = check_esn0(trace, checker, reference=False)
+        floor = esn0_table()[256]
+        print(f"{got.count(floor)} of {len(got)} blocks at {floor / 256:.1f} dB")
+        if floor != -2560 or got.count(floor) == 0:
+            checker.fail("no block of noise alone read -10.0 dB")
+        if not got or sum(got) / len(got) > 0:
+            checker.fail("noise alone reads above 0 dB on average")
+    elif name == "esn0_small":
+        got = check_esn0(trace, checker, reference=False)
+        if len(got) != 10 or any(value != 40 * 256 for value in got):
+            checker.fail("a small signal with its S4 floor loss did not read 40.0 dB in every block")
+    elif name.startswith("esn0_"):
         got = check_esn0(trace, checker)
         target = float(name.split("_")[1])
         if not got:

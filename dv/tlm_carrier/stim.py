@@ -104,6 +104,16 @@ def costas_test(qpsk, order, symbols, offset, rate=0.0):
     return cfg, schedule
 
 
+def esn0_test(symbols, sigma, amplitude=AMPLITUDE, block_log2=6):
+    cfg = base()
+    # Only the estimator runs, so the symbols can come closer together
+    cfg.update({"qpsk": 1, "symbols": symbols, "sigma": sigma, "amplitude": amplitude,
+                "esn0_block_log2": block_log2, "jitter": 0, "symbol_clocks": ESN0_SYMBOL_CLOCKS,
+                "delay_clocks": 0, "carrier_freq": offset_freq(0.001, ESN0_SYMBOL_CLOCKS)})
+    schedule = [ctrl_line(0, clear=1), ctrl_line(1)]
+    return cfg, schedule
+
+
 def test_settings(name):
     if name == "costas_bpsk":
         return costas_test(0, 2, 3000, 0.002)
@@ -136,15 +146,15 @@ def test_settings(name):
                     "be_bias": 2.0**10, "be_delay_clocks": DELAY_SYMBOLS * SYMBOL_CLOCKS})
         cfg.update(fll_registers(0.01, SYMBOL_CLOCKS * 4))
         return cfg, schedule
+    if name == "esn0_floor":
+        # Noise alone in blocks of 64 symbols puts x at 1 or more in about half of them
+        return esn0_test(100 * 64 + 10, 1000.0, amplitude=0.0, block_log2=0)
+    if name == "esn0_small":
+        # The floor in S4 loses about a fifth of M4 at this amplitude, so x is negative
+        return esn0_test(10 * 64 + 10, sigma_for(20) * 40 / AMPLITUDE, amplitude=40.0,
+                         block_log2=0)
     if name.startswith("esn0_"):
-        esn0 = int(name.split("_")[1])
-        cfg = base()
-        # Only the estimator runs, so the symbols can come closer together
-        cfg.update({"qpsk": 1, "symbols": 3 * 4096 + 10, "sigma": sigma_for(esn0),
-                    "esn0_block_log2": 6, "jitter": 0, "symbol_clocks": ESN0_SYMBOL_CLOCKS,
-                    "delay_clocks": 0, "carrier_freq": offset_freq(0.001, ESN0_SYMBOL_CLOCKS)})
-        schedule = [ctrl_line(0, clear=1), ctrl_line(1)]
-        return cfg, schedule
+        return esn0_test(3 * 4096 + 10, sigma_for(int(name.split("_")[1])))
     raise SystemExit(f"unknown test {name}")
 
 
