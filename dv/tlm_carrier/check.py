@@ -394,7 +394,8 @@ def model_esn0(trace):
             m2 = sum2 / size
             m4 = (sum4 * 2**20) / size
             root = math.sqrt(max(2 - m4 / m2**2, 1e-12))
-            exact.append(10 * math.log10(root / (1 - root)))
+            # A below 1 (the S4 floor at small amplitudes) has no M2M4 value
+            exact.append(10 * math.log10(root / (1 - root)) if root < 1 else math.inf)
             sum2 = sum4 = count = 0
     return results, exact
 
