@@ -446,7 +446,7 @@ def main():
         locked, transitions = check_lock(trace, checker)
         seen = check_fll_status(trace, checker)
 
-    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell"):
+    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell", "zero_symbols"):
         errors = phase_errors(trace, len(trace.symbols) - 500)
         print(f"phase error over the last 500 symbols: RMS {rms(errors):.4f} turn")
         if rms(errors) > 0.02:
@@ -461,6 +461,14 @@ def main():
         print(f"mean written rate {rate:.0f} over the last 500 writes, carrier rate {want}")
         if abs(rate - want) > 0.05 * abs(want):
             checker.fail("mean loop rate more than 5% off the carrier rate")
+    if name == "zero_symbols":
+        zeros = [entry for entry in trace.symbols
+                 if 1500 <= entry[0] < 2000 and entry[2] == 0 and entry[3] == 0]
+        print(f"{len(zeros)} zero symbols, {transitions} lock state changes")
+        if len(zeros) != 500:
+            checker.fail(f"{len(zeros)} zero symbols in the burst, expected 500")
+        if transitions != 3:
+            checker.fail(f"{transitions} lock state changes, zero symbols should unlock and relock")
     if name == "lock_dwell" and transitions < 3:
         checker.fail(f"{transitions} lock state changes, the noise burst should give 3")
     if name == "fll_pullin":

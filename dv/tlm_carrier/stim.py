@@ -140,6 +140,12 @@ def test_settings(name):
         cfg, schedule = costas_test(0, 2, 3000, 0.0)
         cfg.update({"sigma_burst": sigma_for(-3), "sigma_from": 1500, "sigma_to": 2000})
         return cfg, schedule
+    if name == "zero_symbols":
+        # Symbols of I = Q = 0 from 1,500 to 2,000 feed the lock detector zeros
+        cfg, schedule = costas_test(0, 2, 2500, 0.0)
+        cfg.update({"amplitude_burst": 0.0, "sigma_burst": 0.0, "sigma_from": 1500,
+                    "sigma_to": 2000})
+        return cfg, schedule
     if name == "alarm":
         cfg, schedule = costas_test(1, 3, 2500, 0.0)
         cfg.update({"be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**8,

@@ -172,6 +172,8 @@ module tb_tlm_carrier;
   real be_bias;
   real sigma_normal;
   real sigma_burst;
+  real amplitude_normal;
+  real amplitude_burst;
   int unsigned sigma_from;
   int unsigned sigma_to;
   int unsigned qpsk;
@@ -244,6 +246,8 @@ module tb_tlm_carrier;
     be_bias                      = setting_real("be_bias", 0.0);
     sigma_normal                 = sigma;
     sigma_burst                  = setting_real("sigma_burst", sigma);
+    amplitude_normal             = amplitude;
+    amplitude_burst              = setting_real("amplitude_burst", amplitude);
     sigma_from                   = int'(setting_int("sigma_from", -1));
     sigma_to                     = int'(setting_int("sigma_to", -1));
     carrier_freq                 = setting_int("carrier_freq", 0);
@@ -415,8 +419,14 @@ module tb_tlm_carrier;
         schedule_index++;
       end
       if (int'(cycle) == next_symbol_cycle) begin
-        if (symbol_index == sigma_from) sigma = sigma_burst;
-        if (symbol_index == sigma_to) sigma = sigma_normal;
+        if (symbol_index == sigma_from) begin
+          sigma = sigma_burst;
+          amplitude = amplitude_burst;
+        end
+        if (symbol_index == sigma_to) begin
+          sigma = sigma_normal;
+          amplitude = amplitude_normal;
+        end
         send_symbol(symbol_index);
         symbol_index++;
         next_symbol_cycle = int'(cycle) + symbol_clocks
