@@ -628,6 +628,15 @@ esn0_3        three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.13
               M2M4 in floating point, mean within 0.5 dB
 esn0_8        as above at 8 dB                                              7.91, 7.72, 7.95 dB
 esn0_15       as above at 15 dB                                             14.93, 15.09, 15.11 dB
+esn0_floor    noise alone in 100 blocks of 64 symbols, some block at        45 blocks at -10.0 dB
+              -10.0 dB and the mean below 0 dB
+esn0_small    QPSK at an amplitude of 40 and 20 dB in 10 blocks of 64       40.0 dB in every block
+              symbols, where the floor in S4 makes x negative, every block
+              at 40.0 dB
+zero_symbols  BPSK lock as in costas_bpsk with I = Q = 0 from symbol 1,500  lock, unlock, lock
+              to 2,000, all 500 zero, three lock state changes and the
+              phase error check
 ============  ============================================================  ============================
 
-The whole list takes about 110 CPU-seconds.
+The first eleven rows take about 110 CPU-seconds, and the last three add about
+25 with the coverage counters on.
