@@ -638,5 +638,5 @@ zero_symbols  BPSK lock as in costas_bpsk with I = Q = 0 from symbol 1,500  lock
               phase error check
 ============  ============================================================  ============================
 
-The first eleven rows take about 110 CPU-seconds, and the last three add about
+The first nine rows take about 110 CPU-seconds, and the last three add about
 25 with the coverage counters on.
