@@ -1,0 +1,7 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/tlm_common/tlm_common.f
+-F ../../rtl/track/track.f
+-F ../../rtl/tlm_sync/tlm_sync.f
+-F ../../rtl/tlm_demod/tlm_demod.f
+../tlm_demod/tb_tlm_demod.sv
+tb_tlm_demod_long.sv
