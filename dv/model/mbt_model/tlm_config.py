@@ -132,15 +132,15 @@ def settings(link):
     out.update(third_order=int(link.third_order), handover_updates=link.handover_updates,
                symbol_clocks=symbol_clocks, be_clocks=be_clocks)
 
-    # FLL convergence and band-edge alarm in units of x = e_be >>> 5, thresholds in 8 x. The
+    # FLL convergence and band-edge alarm in units of x = e_be >>> 1, thresholds in 8 x. The
     # averages settle below zero by the floor of their shift, so both thresholds clear that
     # offset as well as 4.5 of their spreads; convergence then allows Rs/100 on top.
     shift = link.fll_avg_shift
-    sigma_x = spread * power / 2.0**10 / 32.0
+    sigma_x = spread * power / 2.0**10 / 2.0
     bias, spread_average = td.floor_average(sigma_x, shift)
     floor = abs(bias) + 4.5 * spread_average
-    converge = floor + 0.01 * k_be / 32.0
-    false_x = abs(false_lock) * power / 2.0**10 / 32.0
+    converge = floor + 0.01 * k_be / 2.0
+    false_x = abs(false_lock) * power / 2.0**10 / 2.0
     alarm = max(1, math.ceil(floor / 8.0))
     out.update(conv_thresh=max(1, math.ceil(converge / 8.0)), conv_dwell=2 ** (shift + 2),
                fll_avg_shift=shift, alarm_thresh=alarm, alarm_dwell=2 ** (shift + 2))

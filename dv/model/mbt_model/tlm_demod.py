@@ -11,12 +11,12 @@ import numpy as np
 from . import tlm_design as td
 
 # latencies in clocks
-AGC_LATENCY = 10
-MF_LATENCY = 75
-TIMING_LATENCY = 22
-BE_LATENCY = 150
+AGC_LATENCY = 9
+MF_LATENCY = 76
+TIMING_LATENCY = 20
+BE_LATENCY = 211
 SYMBOL_TO_WRITE = 54
-BE_TO_WRITE = 29
+BE_TO_WRITE = 30
 WRITE_DELAY = 28
 LOAD_LEAD = 35
 
@@ -317,7 +317,7 @@ class Demod:
             return None
         alone = ctrl["fll"] and not ctrl["costas"]
         handover = ctrl["costas"] and self.handover_count < cfg["handover_updates"]
-        x = error >> 5
+        x = error >> 1
         shift = cfg["fll_avg_shift"]
         half = (1 << shift >> 1) if self.round_average else 0
         if alone:
