@@ -27,7 +27,8 @@ ACQ_SHARE = 0.95
 LOSS_TARGET_DB = 0.5
 ESN0_TOLERANCE_DB = 0.5
 ESN0_BLOCK_TOLERANCE_DB = 1.0
-ESN0_SKIP_BLOCKS = 2
+# blocks that started before the AGC and the timing loop settled are left out
+ESN0_SETTLE_SYMBOLS = 2048
 TIMING_LIMIT = 0.05
 TIMING_WINDOW = 128
 # A timing step must be pulled in within the cold-start acquisition budget
@@ -436,12 +437,14 @@ def check_pullin(run):
 
 def check_esn0(run):
     truth = run.expect["esn0_db"]
+    block = 1 << (run.expect["link"]["esn0_block_log2"] + 6)
     estimates = run.esn0[:, 2] / 256.0 if len(run.esn0) else np.array([])
-    used = estimates[ESN0_SKIP_BLOCKS:]
-    run.note(f"Es/N0 {truth:.1f} dB: estimates {np.round(estimates, 2).tolist()} (first "
-             f"{ESN0_SKIP_BLOCKS} skipped)")
+    starts = run.esn0[:, 1] - block if len(run.esn0) else np.array([])
+    used = estimates[starts >= ESN0_SETTLE_SYMBOLS]
+    run.note(f"Es/N0 {truth:.1f} dB over blocks of {block} symbols: estimates {np.round(estimates, 2).tolist()}, "
+             f"{len(used)} after symbol {ESN0_SETTLE_SYMBOLS}")
     if len(used) < 2:
-        raise Failure("fewer than two Es/N0 blocks after the settling blocks")
+        raise Failure("fewer than two Es/N0 blocks after the loops settled")
     mean = float(np.mean(used))
     run.note(f"mean {mean:.2f} dB, error {mean - truth:+.2f} dB, worst block {np.max(np.abs(used - truth)):.2f} dB")
     if abs(mean - truth) > ESN0_TOLERANCE_DB:

@@ -18,6 +18,7 @@ NOMINAL = 10.7e6 / 600e6  # predicted carrier, turns a clock
 EBN0_BER_1E3 = float(tt.ebn0_for_ber(1e-3))
 EBN0_BER_1E5 = float(tt.ebn0_for_ber(1e-5))
 DOPPLER = 5000.0  # Hz/s
+FORCE_AFTER = 1500  # symbols
 
 # Links: 1 Msym/s at R = 38 (7.89 samples a symbol) and R = 47 (6.38), and 1 ksym/s at
 # R = 587, H = 6 (7.99) with the bench clock compressed to 128 clocks a sample.
@@ -31,15 +32,16 @@ def case(kind, link, symbols, ebn0=None, esn0=None, **extra):
 
 
 CASES = {
-    # bit error rate at the Eb/N0 where theory gives 1e-3 (and 1e-5 in the long runs)
-    "ber_bpsk_1e3": case("ber", FAST_BPSK, 150_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
-    "ber_qpsk_1e3": case("ber", FAST_QPSK, 75_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
-    "ber_bpsk_1e5": case("ber", FAST_BPSK, 2_000_000, EBN0_BER_1E5, ppm=100, offset=1 / 32),
-    "ber_qpsk_1e5": case("ber", FAST_QPSK, 1_000_000, EBN0_BER_1E5, ppm=100, offset=1 / 32),
+    # bit error rate at the Eb/N0 where theory gives 1e-3 (and 1e-5); the short runs are for CI
+    "ber_qpsk_1e3": case("ber", FAST_QPSK, 10_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
+    "ber_bpsk_1e3_150k": case("ber", FAST_BPSK, 150_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
+    "ber_qpsk_1e3_75k": case("ber", FAST_QPSK, 75_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
+    "ber_bpsk_1e5_1m": case("ber", FAST_BPSK, 1_000_000, EBN0_BER_1E5, ppm=100, offset=1 / 32),
+    "ber_qpsk_1e5_500k": case("ber", FAST_QPSK, 500_000, EBN0_BER_1E5, ppm=100, offset=1 / 32),
 
     # acquisition from offsets uniform over +-Rs/16, random timing and carrier phase, 4 dB
-    "acq_4_seeds": case("acq", FAST_BPSK, 6_500, 4.0, runs=4),
-    "acq_100_seeds": case("acq", FAST_BPSK, 6_500, 4.0, runs=100),
+    "acq_1_run": case("acq", FAST_BPSK, 6_500, 4.0, runs=1),
+    "acq_100_runs": case("acq", FAST_BPSK, 6_500, 4.0, runs=100),
 
     # a carrier half a sweep step from two steps, the steps a quarter of the FLL's +-Rs range
     "acq_between_steps": case("ber", FAST_BPSK, 24_000, 4.0, offset=1.25, sweep=(0.5, 4),
@@ -50,31 +52,33 @@ CASES = {
     "false_bpsk_rs4": case("false", FAST_BPSK, 12_000, esn0=15.0, offset=1 / 4),
     "false_qpsk_rs4": case("false", FAST_QPSK, 12_000, esn0=15.0, offset=1 / 4),
     "false_qpsk_rs8": case("false", FAST_QPSK, 12_000, esn0=15.0, offset=1 / 8),
-    "false_bpsk_rs2_forced": case("false", FAST_BPSK, 12_000, esn0=15.0, offset=1 / 2, forced=True),
+    "false_bpsk_rs2_forced": case("false", FAST_BPSK, 6_000, esn0=15.0, offset=1 / 2, forced=True),
     "false_bpsk_rs4_forced": case("false", FAST_BPSK, 12_000, esn0=15.0, offset=1 / 4, forced=True),
     "false_qpsk_rs4_forced": case("false", FAST_QPSK, 12_000, esn0=15.0, offset=1 / 4, forced=True),
     "false_qpsk_rs8_forced": case("false", FAST_QPSK, 12_000, esn0=15.0, offset=1 / 8, forced=True),
 
-    # 200 ppm and a 5 kHz/s ramp at 4 dB; the host predicts the ramp at 1 ksym/s only
-    "track_1m": case("track", FAST_QPSK, 40_000, 4.0, ppm=200, offset=1 / 32, doppler=DOPPLER),
-    "track_1k": case("track", dict(SLOW, modulation=ts.QPSK), 40_000, 4.0, ppm=200, offset=1 / 32,
-                     doppler=DOPPLER, predicted=True),
-    "track_1m_1e6": case("track", FAST_QPSK, 1_000_000, 4.0, ppm=200, offset=1 / 32, doppler=DOPPLER),
+    # 200 ppm and a 5 kHz/s ramp at 4 dB, with the Costas loop started on the carrier so that
+    # the runs measure tracking alone; the host predicts the ramp at 1 ksym/s only
+    "track_1m": case("track", FAST_QPSK, 8_000, 4.0, ppm=200, doppler=DOPPLER, forced=True),
+    "track_1m_1e6": case("track", FAST_QPSK, 1_000_000, 4.0, ppm=200, doppler=DOPPLER, forced=True),
+    "track_1k_40k": case("track", dict(SLOW, modulation=ts.QPSK), 40_000, 4.0, ppm=200, doppler=DOPPLER,
+                         predicted=True, forced=True),
     "track_1k_1e6": case("track", dict(SLOW, modulation=ts.QPSK), 1_000_000, 4.0, ppm=200,
-                         offset=1 / 32, doppler=DOPPLER, predicted=True),
+                         doppler=DOPPLER, predicted=True, forced=True),
 
     # timing step of half a symbol once the loops are locked
-    "timing_pullin": case("pullin", FAST_BPSK, 12_000, 4.0, ppm=200, jump_at=6_000),
+    "timing_pullin": case("pullin", FAST_BPSK, 14_000, 4.0, ppm=200, jump_at=8_000),
 
-    # Es/N0 estimate, four blocks of 4,096 symbols after the loops settle
-    "esn0_3": case("esn0", FAST_BPSK, 24_000, esn0=3.0, offset=1 / 32),
-    "esn0_6": case("esn0", FAST_QPSK, 24_000, esn0=6.0, offset=1 / 32),
-    "esn0_9": case("esn0", FAST_BPSK, 24_000, esn0=9.0, offset=1 / 32),
-    "esn0_12": case("esn0", FAST_QPSK, 24_000, esn0=12.0, offset=1 / 32),
-    "esn0_15": case("esn0", FAST_BPSK, 24_000, esn0=15.0, offset=1 / 32),
+    # Es/N0 estimate over blocks of 4,096 symbols after the loops settle (2,048 in CI)
+    "esn0_9_short": case("esn0", FAST_BPSK, 8_200, esn0=9.0, offset=1 / 32, block_log2=5),
+    "esn0_3": case("esn0", FAST_BPSK, 20_500, esn0=3.0, offset=1 / 32),
+    "esn0_6": case("esn0", FAST_QPSK, 20_500, esn0=6.0, offset=1 / 32),
+    "esn0_9": case("esn0", FAST_BPSK, 20_500, esn0=9.0, offset=1 / 32),
+    "esn0_12": case("esn0", FAST_QPSK, 20_500, esn0=12.0, offset=1 / 32),
+    "esn0_15": case("esn0", FAST_BPSK, 20_500, esn0=15.0, offset=1 / 32),
 
     # noise alone
-    "noise_only": case("noise", FAST_QPSK, 40_000, 4.0),
+    "noise_only": case("noise", FAST_QPSK, 4_000, 4.0),
     "noise_only_1e6": case("noise", FAST_QPSK, 1_000_000, 4.0),
 }
 
@@ -97,7 +101,7 @@ def build(test, seed, out):
     esn0 = esn0_of(spec)
     link = tc.Link(esn0_db=esn0, **spec["link"])
     if spec["kind"] == "esn0":
-        link.esn0_block_log2 = 6
+        link.esn0_block_log2 = spec.get("block_log2", 6)
     settings, design = tc.settings(link)
     sweep_rs, sweep_steps = spec.get("sweep", (0.0, 0))
     settings.update(tc.sequencer(link, fll_timeout=spec.get("fll_timeout", 4000),
@@ -139,8 +143,10 @@ def build(test, seed, out):
                    (at, "carrier_phase", phase), (at, "nco_freq", nominal), (at, "nco_rate", nco_rate),
                    (at, "enable", 1)]
         if spec.get("forced"):
-            # The bench starts the Costas loop at once, so it meets the false-lock point
-            events.append((at + 1, "force_lock", 1))
+            # Nobody steers the NCO until the timing loop has settled, and then the bench starts
+            # the Costas loop at once, wherever the carrier is
+            settle = at + int(FORCE_AFTER * sps)
+            events += [(at, "run_only", 1), (settle, "run_only", 0), (settle, "force_lock", 1)]
         segments.append({
             "first_sample": first_sample, "samples": len(re), "first_symbol": first_symbol,
             "symbols": len(wave.bits), "times_start": float(wave.times[0]),

@@ -219,6 +219,7 @@ module tb_tlm_demod;
   int unsigned hold_timeout;
   bit enabled;
   bit force_lock;
+  bit run_only;
   bit clear_due;
   bit load_due;
   bit handover_due;
@@ -241,7 +242,7 @@ module tb_tlm_demod;
     symbols_waited = 0;
     updates_waited = 0;
     ctrl.run = state != TLM_IDLE;
-    ctrl.fll = state inside {TLM_PULL_IN, TLM_LOCK};
+    ctrl.fll = state == TLM_LOCK || (state == TLM_PULL_IN && !run_only);
     ctrl.costas = state inside {TLM_LOCK, TLM_TRACK};
     ctrl.hold = state == TLM_HOLD;
   endtask
@@ -439,6 +440,10 @@ module tb_tlm_demod;
           apply_write(host, "host");
         end
         "force_lock": force_lock = 1'b1;
+        "run_only": begin
+          run_only = value != 0;
+          ctrl.fll = state == TLM_LOCK || (state == TLM_PULL_IN && !run_only);
+        end
         "carrier_freq": carrier_freq = value;
         "carrier_rate": carrier_rate = value;
         "carrier_phase": carrier_phase += value;
@@ -519,6 +524,7 @@ module tb_tlm_demod;
     enable_cycle = 0;
     enabled = 1'b0;
     force_lock = 1'b0;
+    run_only = 1'b0;
     clear_due = 1'b0;
     load_due = 1'b0;
     handover_due = 1'b0;

@@ -62,6 +62,7 @@ class Bench:
                      for name in ("symbols", "writes", "status", "esn0", "phase", "states")}
         self.last_status = None
         self.locked = False
+        self.run_only = False
 
     def clock(self, index):
         return index * self.k
@@ -154,6 +155,8 @@ class Bench:
                 elif kind == "nco_rate":
                     self.nominal_rate = value
                     self.write(index, "host", lb.LOAD, False, True, 0, value)
+                elif kind == "run_only":
+                    self.run_only = bool(value)
                 elif kind == "force_lock":
                     if self.state == PULL_IN:
                         self.enter(LOCK, "forced", index)
@@ -166,6 +169,8 @@ class Bench:
                     self.loop.carrier_phase = (self.loop.carrier_phase + value) & lb.MASK
             self.sequencer(index)
             ctrl = dict(CONTROL[self.state], **self.pulses)
+            if self.state == PULL_IN and self.run_only:
+                ctrl["fll"] = 0
             self.pulses = {}
             self.demod.control(ctrl)
             if ctrl.get("clear") or ctrl.get("load") or ctrl.get("handover"):
