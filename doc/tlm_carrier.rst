@@ -601,7 +601,7 @@ Assertions
 Unit testbench
 --------------
 
-``python3 dv/run.py tlm_carrier`` feeds the carrier unit, the lock detector
+``make test-tlm_carrier`` feeds the carrier unit, the lock detector
 and the Es/N0 estimator from a behavioural NCO at 120 clocks a symbol (with a
 jitter of up to 4 clocks), with the NCO phase delayed by 8 symbols to stand
 for the chain. The Es/N0 tests run the estimator alone at 64 clocks a symbol.

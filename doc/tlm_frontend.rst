@@ -328,7 +328,7 @@ clocks in every 2,048 clocks.
 Verification
 ------------
 
-The front-end testbench (``python3 dv/run.py tlm_front``) plays a tone on
+The front-end testbench (``make test-tlm_front``) plays a tone on
 one channel with other tones on the other three, sets the NCO near it, and
 fits the chain output at the known frequencies. It compares the level with
 the gain formula above (responses computed from the coefficients), the

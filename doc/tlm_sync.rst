@@ -496,7 +496,7 @@ A latency of L means that an input valid in clock n gives an output valid in
 clock n + L. The band-edge path is the one exception to a fixed latency,
 because each input sample written while a band-edge output is computed delays
 it by a clock. With inputs 76 clocks apart it is 213 clocks. The unit testbench
-(``python3 dv/run.py tlm_sync``) measures these figures. The loop output of a timing
+(``make test-tlm_sync``) measures these figures. The loop output of a timing
 update is in force before the next input sample, which the assertion
 ``timing_update_in_time_a`` checks at the 76-clock spacing. An on-time interpolant found
 at timing input n stands for the instant n - 2 + mu, so from the AGC input to
