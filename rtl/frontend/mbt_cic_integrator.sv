@@ -6,7 +6,9 @@
 // combs when a take token passes.
 module mbt_cic_integrator
   import mbt_pkg::*;
-(
+#(
+    parameter bit SPLIT_TOKENS = 1'b0
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic signed [      MIX_W-1:0] data_i,
@@ -223,8 +225,39 @@ module mbt_cic_integrator
     if (flush_i[6]) s5_2_sum = valid_i[6] ? 20'(s4_2_q) : '0;
   end
 
+  // Stage 2 chunk 0 tokens
+  logic s2_0_valid;
+  logic s2_0_flush;
+
+  if (SPLIT_TOKENS) begin : g_split_tokens
+    // Position 1 also selects the wide chunks of stage 1. This add takes its
+    // own copy of the tokens, registered from position 0, so that load stays
+    // off its carry chain. The caller must feed a plain shift register.
+    (* keep *)logic s2_0_valid_q;
+    (* keep *)logic s2_0_flush_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s2_0_valid_q <= 1'b0;
+        s2_0_flush_q <= 1'b0;
+      end else begin
+        s2_0_valid_q <= valid_i[0];
+        s2_0_flush_q <= flush_i[0];
+      end
+    end
+
+    assign s2_0_valid = s2_0_valid_q;
+    assign s2_0_flush = s2_0_flush_q;
+
+    `MBT_ASSERT(split_tokens_match_a, s2_0_valid_q == valid_i[1] && s2_0_flush_q == flush_i[1],
+                clk_i, rst_ni)
+  end else begin : g_shared_tokens
+    assign s2_0_valid = valid_i[1];
+    assign s2_0_flush = flush_i[1];
+  end
+
   always_comb begin
-    s2_0_sum = {1'b0, flush_i[1] ? 17'd0 : s2_0_q} + {1'b0, valid_i[1] ? s1_0_q[23:7] : 17'd0};
+    s2_0_sum = {1'b0, s2_0_flush ? 17'd0 : s2_0_q} + {1'b0, s2_0_valid ? s1_0_q[23:7] : 17'd0};
 
     s3_0_sum = {1'b0, flush_i[2] ? 7'd0 : s3_0_q} + {1'b0, valid_i[2] ? s2_0_q[16:10] : 7'd0};
     s5_1_sum = {1'b0, flush_i[5] ? 14'd0 : s5_1_q} + {1'b0, valid_i[5] ? s4_1_q[22:9] : 14'd0};

@@ -189,7 +189,9 @@ module mbt_tlm_frontend
       end
     end
 
-    mbt_cic_integrator u_integrator (
+    mbt_cic_integrator #(
+        .SPLIT_TOKENS(1'b1)
+    ) u_integrator (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .data_i (mix_data[l]),
