@@ -162,6 +162,7 @@ module mbt_halfband_engine
   // grant while a word arrives or waits for its bank, so the pass reads it
   // from the RAM.
   logic                  grant_hold;
+  logic    [ STAGES-1:0] grant_request;
   logic                  busy_q;
   logic                  grant_valid;
   logic    [STAGE_W-1:0] grant_stage;
@@ -177,7 +178,7 @@ module mbt_halfband_engine
     grant       = '0;
     if (!busy_q && !grant_hold) begin
       for (int s = STAGES - 1; s >= 0; s--) begin
-        if (request[s]) begin
+        if (grant_request[s]) begin
           grant_valid = 1'b1;
           grant_stage = STAGE_W'(s);
           grant_index = request_index[s];
@@ -348,20 +349,6 @@ module mbt_halfband_engine
   assign source_stage[0] = '0;
   assign source_lane[1]  = feedback;
   assign source_stage[1] = feedback_stage + 1'b1;
-
-  if (CHANNEL_COUNT == 1) begin : g_grant_hold
-    logic [SOURCES-1:0] word_arriving;
-
-    for (genvar k = 0; k < SOURCES; k++) begin : g_source
-      assign word_arriving[k] = source_lane[k].valid && source_lane[k].lane[0];
-    end
-
-    assign grant_hold = |pending_q || |word_arriving;
-
-    `MBT_ASSERT(hb_grant_after_write_a, grant_valid |-> pending_q == '0, clk_i, rst_ni)
-  end else begin : g_no_grant_hold
-    assign grant_hold = 1'b0;
-  end
 
   always_comb begin
     for (int k = 0; k < SOURCES; k++) begin
@@ -700,6 +687,43 @@ module mbt_halfband_engine
   end
 
   assign sat_o = round_sat && out_valid;
+
+  // Grant hold
+  if (CHANNEL_COUNT == 1) begin : g_grant_hold
+    // An arrival always comes with its word, which holds the grant, so only a
+    // waiting request can be granted. The feedback word is known a clock
+    // ahead from the rounding valid, the flush shadow and the tag. Both keep
+    // the engine's output off the RAM address, with the same grants as before.
+    logic [SOURCES-1:0] word_arriving;
+    logic               round_ahead_q;
+    logic               feedback_arriving_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        round_ahead_q       <= 1'b0;
+        feedback_arriving_q <= 1'b0;
+      end else begin
+        round_ahead_q <= mac_valid && !flush_i;
+        feedback_arriving_q <= round_ahead_q && !flush_i && !flush_shadow_q[0]
+            && ((32'(tag_q[TAG_DELAY-2].stage) + 1) < 32'(active_q))
+            && tag_q[TAG_DELAY-2].lane[0];
+      end
+    end
+
+    assign word_arriving[0] = source_lane[0].valid && source_lane[0].lane[0];
+    assign word_arriving[1] = feedback_arriving_q;
+    assign grant_hold       = |pending_q || |word_arriving;
+    assign grant_request    = waiting_q;
+
+    `MBT_ASSERT(hb_grant_after_write_a, grant_valid |-> pending_q == '0, clk_i, rst_ni)
+    `MBT_ASSERT(hb_feedback_ahead_a,
+                feedback_arriving_q == (source_lane[1].valid && source_lane[1].lane[0]), clk_i,
+                rst_ni)
+    `MBT_ASSERT(hb_arrival_held_a, |arrival |-> grant_hold, clk_i, rst_ni)
+  end else begin : g_no_grant_hold
+    assign grant_hold    = 1'b0;
+    assign grant_request = request;
+  end
 
   // Checks
   // A new request while the last one of its stage is waiting or in its pass
