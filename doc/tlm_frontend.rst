@@ -233,13 +233,13 @@ which ``sample_o.valid`` is high:
 =====  ===========  =====================================================
 H      L(H)         Path
 =====  ===========  =====================================================
-0      67           front end 37, compensating FIR 29, output register 1
-1      87           and halfband 1, 20
-2      109          and halfbands 2 to H with the engine idle, 22 each
-3      131
-4      153
-5      175
-6      197
+0      68           front end 37, compensating FIR 30, output register 1
+1      88           and halfband 1, 20
+2      110          and halfbands 2 to H with the engine idle, 22 each
+3      132
+4      154
+5      176
+6      198
 =====  ===========  =====================================================
 
 From H = 3 a pass of a lower halfband can be running when a stage asks for
@@ -250,13 +250,13 @@ with every output, so the delay is the same for every sample of a run.
 =========================  =========  ==============  ===========
 Setting                    fs_mf      D (clocks)      D
 =========================  =========  ==============  ===========
-R = 38, H = 0              7.89 MHz   520.5           0.87 us
-R = 75, H = 0              4.00 MHz   964.5           1.61 us
-R = 16, H = 2              4.69 MHz   1,162.5         1.94 us
-R = 1000, H = 6            4.69 kHz   1,146,194.5     1.91 ms
+R = 38, H = 0              7.89 MHz   521.5           0.87 us
+R = 75, H = 0              4.00 MHz   965.5           1.61 us
+R = 16, H = 2              4.69 MHz   1,163.5         1.94 us
+R = 1000, H = 6            4.69 kHz   1,146,195.5     1.91 ms
 =========================  =========  ==============  ===========
 
-The last row uses L(6) = 197, the value with the engine idle. In samples of
+The last row uses L(6) = 198, the value with the engine idle. In samples of
 fs_mf the delay is 6.0 to 6.9 at H = 0, 7.5 to 8.6 at H = 1 and 8.2 to 9.2 at
 H of 2 or more.
 
@@ -341,14 +341,14 @@ doubles the gain on a full-scale tone with the NCO at zero and expects
 =========  ===============  ============  ==========  ==============  ==========
 Test       Setting          Level         Delay       Other channels  Residue
 =========  ===============  ============  ==========  ==============  ==========
-r38_h0     R = 38, H = 0    -0.00001 dB   520.50      -118.5 dB       -96.1 dBc
-r16_h2     R = 16, H = 2    -0.00000 dB   1,162.50    -115.1 dB       -93.9 dBc
-r250_h6    R = 250, H = 6   -0.00002 dB   286,694.54  not separable   -127.8 dBc
+r38_h0     R = 38, H = 0    -0.00001 dB   521.50      -118.5 dB       -96.1 dBc
+r16_h2     R = 16, H = 2    -0.00000 dB   1,163.50    -115.1 dB       -93.9 dBc
+r250_h6    R = 250, H = 6   -0.00002 dB   286,695.54  not separable   -127.8 dBc
 sat_gain   R = 16, H = 2    ``cic_gain`` in 59 of 89 samples
 =========  ===============  ==========================================================
 
-Levels are against the formula, delays in clocks (the formula gives 520.5,
-1,162.5 and 286,694.5), and the other channels' figures are the worst of the
+Levels are against the formula, delays in clocks (the formula gives 521.5,
+1,163.5 and 286,695.5), and the other channels' figures are the worst of the
 three tones against their level had their channel been selected. The slow
 setting captures only 15 samples after the start-up, so its other channels
 carry the wanted frequency with other levels and phases, and a wrong channel

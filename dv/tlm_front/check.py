@@ -18,7 +18,7 @@ SINE_AMPLITUDE = 2**21 - 20
 FLAG_CIC_GAIN = 1 << 2
 
 # Pipeline clocks from the last ADC sample of a window to the chain output
-PIPELINE = {0: 67, 1: 87, 2: 109, 3: 131, 4: 153, 5: 175, 6: 197}
+PIPELINE = {0: 68, 1: 88, 2: 110, 3: 132, 4: 154, 5: 176, 6: 198}
 ENGINE_PASS = 12
 
 LEVEL_DB_TOL = 0.005

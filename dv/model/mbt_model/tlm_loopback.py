@@ -34,7 +34,7 @@ def rate_hz_per_s(word):
 
 def chain_delay_clocks(ratio, halfbands):
     """ADC sample to chain output, in clocks, with the halfband engine idle."""
-    pipeline = {0: 67, 1: 87}.get(halfbands, 109 + 22 * (halfbands - 2))
+    pipeline = {0: 68, 1: 88}.get(halfbands, 110 + 22 * (halfbands - 2))
     return 2.5 * (ratio - 1) + 9.5 * ratio + 18 * ratio * (2**halfbands - 1) + pipeline
 
 
