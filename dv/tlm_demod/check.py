@@ -250,9 +250,18 @@ class Run:
         return intervals
 
     def lock_sample(self, after):
-        """First sample at or after `after` with carrier_locked set."""
-        rows = self.status[(self.status[:, 0] >= after) & (self.status[:, 6] == 1)]
-        return int(rows[0, 0]) if len(rows) else None
+        """First sample at or after `after` where carrier_locked rises.
+
+        A lock left from before a restart does not count, because the
+        detector only unlocks after its dwell.
+        """
+        rows = self.status[self.status[:, 0] >= after]
+        was = 1
+        for row in rows:
+            if row[6] == 1 and was == 0:
+                return int(row[0])
+            was = row[6]
+        return None
 
     def symbols_between(self, first, last):
         return int(np.sum((self.symbol_sample >= first) & (self.symbol_sample < last)))
@@ -453,6 +462,20 @@ def check_esn0(run):
         raise Failure("a block estimate more than 1 dB off")
 
 
+def check_restart(run):
+    segment = run.expect["segments"][1]
+    first = segment["first_sample"]
+    locked = run.lock_sample(first)
+    stale = [(a, b) for a, b in run.track_intervals() if b > first and (locked is None or a < locked)]
+    run.note(f"restart at sample {first}: carrier_locked rises again at {locked}; TRACK intervals "
+             f"{run.track_intervals()}")
+    if stale:
+        raise Failure(f"TRACK after the restart before the lock detector locked on the new carrier: {stale}")
+    bad = run.wrong_track(0.25 / run.order)
+    if bad:
+        raise Failure(f"TRACK at a wrong frequency: {bad}")
+
+
 def check_noise(run):
     intervals = run.track_intervals()
     locked = int(np.sum(run.status[:, 6])) if len(run.status) else 0
@@ -463,7 +486,7 @@ def check_noise(run):
 
 
 CHECKS = {"ber": check_ber, "acq": check_acq, "false": check_false, "track": check_track,
-          "pullin": check_pullin, "esn0": check_esn0, "noise": check_noise}
+          "pullin": check_pullin, "esn0": check_esn0, "noise": check_noise, "restart": check_restart}
 
 
 def main():

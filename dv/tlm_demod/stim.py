@@ -66,8 +66,8 @@ CASES = {
     "track_1k_1e6": case("track", dict(SLOW, modulation=ts.QPSK), 1_000_000, 4.0, ppm=200,
                          doppler=DOPPLER, predicted=True, forced=True),
 
-    # timing step of half a symbol once the loops are locked
-    "timing_pullin": case("pullin", FAST_BPSK, 14_000, 4.0, ppm=200, jump_at=8_000),
+    # timing step of half a symbol once the loops are locked, the Costas loop started on the carrier
+    "timing_pullin": case("pullin", FAST_BPSK, 14_000, 4.0, ppm=200, jump_at=6_000, forced=True),
 
     # Es/N0 estimate over blocks of 4,096 symbols after the loops settle (2,048 in CI)
     "esn0_9_short": case("esn0", FAST_BPSK, 8_200, esn0=9.0, offset=1 / 32, block_log2=5),
@@ -76,6 +76,10 @@ CASES = {
     "esn0_9": case("esn0", FAST_BPSK, 20_500, esn0=9.0, offset=1 / 32),
     "esn0_12": case("esn0", FAST_QPSK, 20_500, esn0=12.0, offset=1 / 32),
     "esn0_15": case("esn0", FAST_BPSK, 20_500, esn0=15.0, offset=1 / 32),
+
+    # a restart onto another carrier while the lock detector reads locked, with short waits
+    "restart_lock": case("restart", FAST_BPSK, 3_000, esn0=15.0, runs=2, offsets=(0.0, 1 / 8),
+                         settle=100, cfg=dict(conv_dwell=16, handover_updates=8)),
 
     # noise alone
     "noise_only": case("noise", FAST_QPSK, 4_000, 4.0),
@@ -105,7 +109,9 @@ def build(test, seed, out):
     settings, design = tc.settings(link)
     sweep_rs, sweep_steps = spec.get("sweep", (0.0, 0))
     settings.update(tc.sequencer(link, fll_timeout=spec.get("fll_timeout", 4000),
+                                 timing_settle=spec.get("settle", 1000),
                                  sweep_step_rs=sweep_rs, sweep_steps=sweep_steps))
+    settings.update(spec.get("cfg", {}))
     sps = link.samples_per_symbol
     nominal = int(round(NOMINAL * 2.0**64))
     doppler = spec.get("doppler", 0.0)
@@ -119,6 +125,8 @@ def build(test, seed, out):
     for run in range(runs):
         if spec["kind"] == "acq":
             offset = float(rng.uniform(-1.0 / 16, 1.0 / 16))
+        elif "offsets" in spec:
+            offset = spec["offsets"][run]
         else:
             offset = spec.get("offset", 0.0)
         jumps = ()

@@ -428,6 +428,7 @@ module tb_tlm_demod;
         "enable": begin
           enabled = value != 0;
           enable_cycle = cycle;
+          if (!enabled && state != TLM_IDLE) enter(TLM_IDLE, "disable");
         end
         "nco_freq": begin
           host.freq_en = 1'b1;

@@ -1,5 +1,6 @@
 """Demodulator settings from link parameters, as the host would compute them."""
 
+import dataclasses
 import functools
 import math
 from dataclasses import dataclass
@@ -20,7 +21,8 @@ class Link:
     symbol_rate: float = 1e6
     ratio: int = 38  # CIC ratio R
     halfbands: int = 0  # H
-    esn0_db: float = 4.0  # Es/N0 the loops are designed for
+    esn0_db: float = 4.0  # Es/N0 the loop gains are designed for
+    floor_ebn0_db: float = 4.0  # lowest Eb/N0 of the link, which sets the thresholds
     timing_bn: float = 0.002  # Bn Ts
     costas_bn: float = 0.01  # Bn T
     fll_bn: float = 0.001  # Bn T_f
@@ -125,8 +127,11 @@ def settings(link):
     costas = td.design_loop("costas3" if link.third_order else "costas2", link.costas_bn, tau_costas)
     fll = td.design_loop("fll", link.fll_bn, tau_fll)
     power = agc_signal_power(link)
-    slope, spread, false_lock = band_edge_figures(link.alpha, round(sps, 6), link.esn0_db,
-                                                  link.be_block_log2, link.order)
+    floor_esn0 = ts.esn0_from_ebn0(link.floor_ebn0_db, link.modulation)
+    slope, _spread, false_lock = band_edge_figures(link.alpha, round(sps, 6), link.esn0_db,
+                                                   link.be_block_log2, link.order)
+    _slope, spread, _false = band_edge_figures(link.alpha, round(sps, 6), floor_esn0,
+                                               link.be_block_log2, link.order)
     k_be = slope * power / 2.0**10
     out.update(td.carrier_registers(costas, fll, symbol_clocks, be_clocks, k_be))
     out.update(third_order=int(link.third_order), handover_updates=link.handover_updates,
@@ -136,7 +141,8 @@ def settings(link):
     # averages settle below zero by the floor of their shift, so both thresholds clear that
     # offset as well as 4.5 of their spreads; convergence then allows Rs/100 on top.
     shift = link.fll_avg_shift
-    sigma_x = spread * power / 2.0**10 / 2.0
+    floor_power = agc_signal_power(dataclasses.replace(link, esn0_db=floor_esn0))
+    sigma_x = spread * floor_power / 2.0**10 / 2.0
     bias, spread_average = td.floor_average(sigma_x, shift)
     floor = abs(bias) + 4.5 * spread_average
     converge = floor + 0.01 * k_be / 2.0
@@ -146,7 +152,7 @@ def settings(link):
                fll_avg_shift=shift, alarm_thresh=alarm, alarm_dwell=2 ** (shift + 2))
 
     # lock detector
-    mean, sd = td.cos_m_stats(link.modulation, link.esn0_db, 50000)
+    mean, sd = td.cos_m_stats(link.modulation, floor_esn0, 50000)
     metric = math.sqrt(2.0**-link.lock_avg_shift / 2.0)
     lock = mean - 4.0 * sd * metric
     unlock = max(4.0 * 0.71 * metric, lock / 2.0)
