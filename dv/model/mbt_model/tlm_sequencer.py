@@ -1,0 +1,70 @@
+"""Sequencer rules of the telemetry demodulator: transitions, owners, loop control and waits."""
+
+from .tlm_regs import CAUSE, CAUSES, STATE, STATES
+
+NCO_SETTLE = 16
+SWEEP_CLOCKS = 32
+
+# (from, cause) -> to; "any" stands for every state but IDLE
+TRANSITIONS = {
+    ("any", "DISABLE"): "IDLE",
+    ("any", "RESTART"): "PULL_IN",
+    ("IDLE", "ENABLE"): "PULL_IN",
+    ("PULL_IN", "CONVERGED"): "LOCK",
+    ("PULL_IN", "FLL_TIMEOUT"): "SWEEP",
+    ("SWEEP", "STEP_DONE"): "PULL_IN",
+    ("LOCK", "BAND_EDGE"): "PULL_IN",
+    ("LOCK", "LOCKED"): "TRACK",
+    ("LOCK", "LOCK_TIMEOUT"): "PULL_IN",
+    ("TRACK", "BAND_EDGE"): "PULL_IN",
+    ("TRACK", "LOCK_LOST"): "HOLD",
+    ("HOLD", "LOCKED"): "LOCK",
+    ("HOLD", "HOLD_TIMEOUT"): "PULL_IN",
+}
+
+OWNER = {"IDLE": 0, "PULL_IN": 2, "SWEEP": 1, "LOCK": 2, "TRACK": 2, "HOLD": 3}
+
+# Loop control levels (run, fll, costas, hold) in each state
+LEVELS = {
+    "IDLE": (0, 0, 0, 0),
+    "PULL_IN": (1, 1, 0, 0),
+    "SWEEP": (1, 0, 0, 0),
+    "LOCK": (1, 1, 1, 0),
+    "TRACK": (1, 0, 1, 0),
+    "HOLD": (1, 0, 0, 1),
+}
+STATE_OF_LEVELS = {levels: state for state, levels in LEVELS.items()}
+
+
+def legal(source, cause, target):
+    """Whether an event (codes) is a row of the transition table."""
+    if not (0 <= source < len(STATES) and 0 <= target < len(STATES) and 0 <= cause < len(CAUSES)):
+        return False
+    s, c, t = STATES[source], CAUSES[cause], STATES[target]
+    if s != "IDLE" and ("any", c) in TRANSITIONS:
+        return TRANSITIONS[("any", c)] == t
+    return TRANSITIONS.get((s, c)) == t
+
+
+def wait_clocks(source, cause, settings):
+    """Clocks from the entry to the exit of a visit that ends by a counted wait, or None."""
+    if source == STATE["SWEEP"] and cause == CAUSE["STEP_DONE"]:
+        return SWEEP_CLOCKS
+    if source == STATE["PULL_IN"] and cause == CAUSE["FLL_TIMEOUT"]:
+        return settings["fll_timeout"] * settings["be_clocks"]
+    if source == STATE["LOCK"] and cause == CAUSE["LOCK_TIMEOUT"]:
+        return settings["lock_timeout"] * settings["symbol_clocks"]
+    if source == STATE["HOLD"] and cause == CAUSE["HOLD_TIMEOUT"]:
+        return settings["hold_timeout"] * settings["symbol_clocks"]
+    return None
+
+
+def sweep_offset(index):
+    """Step offset k of sweep step i in centre-out order."""
+    return 0 if index == 0 else ((index + 1) // 2 if index % 2 else -(index // 2))
+
+
+def describe(event):
+    source, target, cause = event
+    return f"{STATES[source] if source < len(STATES) else source} -> " \
+           f"{STATES[target] if target < len(STATES) else target} ({CAUSES[cause] if cause < len(CAUSES) else cause})"
