@@ -80,6 +80,7 @@ longint unsigned release_cycle = 0;
 task automatic assert_reset();
   #(HALF_PERIOD / 2);
   rst_n = 1'b0;
+  release_cycle = '1;
   observe("reset asserted");
 endtask
 
@@ -126,7 +127,8 @@ always @(posedge clk) begin
       fail($sformatf("prdata %08h in a write or error transfer", prdata));
     if (pready === 1'b1 && psel && !penable) fail("pready high in a setup phase");
     if (rst_n !== 1'b1 && pready !== 1'b0) fail("pready high in reset");
-    if (rst_n !== 1'b1 && tvalid !== 1'b0) fail("m_axis_tvalid_o high in reset");
+    if ((rst_n !== 1'b1 || cycle <= release_cycle + 1) && tvalid !== 1'b0)
+      fail("m_axis_tvalid_o high in reset or before the release");
   end
 end
 
@@ -152,8 +154,11 @@ always @(posedge clk) begin
       $fdisplay(sym_fd, "%0d %h", cycle, u_dut.u_demod.symbol_o.data);
       symbols_seen++;
     end
+    // The loop's frequency and the NCO's go along, so that a check can see
+    // what a state change left in the NCO.
     if (u_dut.u_demod.ctrl_i !== ctrl_q) begin
-      $fdisplay(ctrl_fd, "%0d %b", cycle, u_dut.u_demod.ctrl_i);
+      $fdisplay(ctrl_fd, "%0d %b %h %h", cycle, u_dut.u_demod.ctrl_i,
+                u_dut.u_demod.status_o.loop_freq, u_dut.u_demod.nco_status_i.freq);
       ctrl_q <= u_dut.u_demod.ctrl_i;
     end
   end

@@ -20,6 +20,7 @@ localparam logic [31:0] FLAGS_DEFINED = 32'h007F_FFFF;
 //   READY mode value        sink ready: 1, 0, random per-mille, or a script
 //   POLL count gap          read STATUS count times, gap clocks apart
 //   PPS period width first  start the PPS source
+//   GLITCH clocks           an extra PPS pulse of 2 ns that many clocks from now
 //   RESET clocks            reset the block for a number of clocks
 //   MARK text               log a marker for check.py
 //   NOTE text
@@ -122,6 +123,11 @@ task automatic run_script(input string file);
       "PPS": begin
         if ($sscanf(line, "%s %d %d %d", command, a, b, c) != 4) bad_line(file, line_number);
         u_pps.start(a, b, c);
+      end
+      "GLITCH": begin
+        if ($sscanf(line, "%s %d", command, a) != 2) bad_line(file, line_number);
+        u_pps.glitch(a, 2000);
+        observe($sformatf("glitch %0d", cycle + a));
       end
       "RESET": begin
         if ($sscanf(line, "%s %d", command, a) != 2) bad_line(file, line_number);
