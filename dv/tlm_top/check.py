@@ -24,6 +24,7 @@ FREQ_TOLERANCE_HZ = 2000.0
 TIMING_TOLERANCE = 0.25  # symbols between the on-time instant and the symbol centre, plus
 # half a matched-filter sample, since the clock of a symbol does not show its fraction mu
 LOCKED_SETTLE = 200  # symbols after TRACK before the NCO is held to the carrier
+FULL30 = (1 << 30) - 1
 
 
 class Failures(list):
@@ -144,9 +145,6 @@ def time_events(marks, epoch_start, epoch_end, delay):
                     continue
                 events.append((access["cycle"] + 1, kind, value))
     return events
-
-
-FULL30 = (1 << 30) - 1
 
 
 def fit_time(marks, epoch_start, epoch_end, symbol_packets, sym_cycles, failures):

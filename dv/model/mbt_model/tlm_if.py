@@ -39,9 +39,6 @@ class Carrier:
         """Transmitted symbol time at an ADC sample, 0 at the first symbol of `symbols`."""
         return self.timing + np.asarray(sample) * self.step
 
-    def sample_of(self, symbol):
-        return (np.asarray(symbol, dtype=float) - self.timing) / self.step
-
     def noise_sigma(self):
         """Real noise per ADC sample for the wanted Es/N0 in the complex baseband after the mixer."""
         return np.sqrt(self.amplitude**2 / 4.0 * self.symbol_clocks / 10.0 ** (self.esn0_db / 10.0))

@@ -3,7 +3,7 @@
 import copy
 from dataclasses import dataclass, field
 
-from .records import Timestamp, limit_period
+from .records import Timestamp
 
 SYMBOL, STATUS, EVENT = 4, 5, 6
 TYPES = (SYMBOL, STATUS, EVENT)
@@ -11,11 +11,8 @@ BPSK, QPSK = 0, 1
 PER_BEAT = {BPSK: 8, QPSK: 4}
 CLOSES = ("FULL", "DISABLED", "SYMBOLS_OFF", "LEFT_TRACK", "REQUEST", "GAP")
 CLOSE = {name: code for code, name in enumerate(CLOSES)}
-TRAILER_BITS = ("LOCK_LOW", "SLIP", "SOFT_SAT", "TIMING_FLAG", "BE_ALARM", "DEMOD_SAT", "TIMING_SAT",
-                "LOOP_SAT")
 DROP_MAX = 65535
 GAP_CLOCKS = 1 << 20
-SEQUENCE_MOD = 1 << 16
 STATUS_BEATS = 6
 EVENT_BEATS = 3
 
@@ -321,7 +318,3 @@ def _advance(state, clocks):
         state.ticks = state.window
         state.free = True
         state.began_by_edge = False
-
-
-def period_limit(value):
-    return limit_period(value)

@@ -21,7 +21,6 @@ def _config(name, offset, fields, klass):
 
 STATES = ("IDLE", "PULL_IN", "SWEEP", "LOCK", "TRACK", "HOLD")
 STATE = {name: code for code, name in enumerate(STATES)}
-OWNERS = {"host": 0, "sweep": 1, "loops": 2, "none": 3}
 CAUSES = ("NONE", "ENABLE", "DISABLE", "RESTART", "CONVERGED", "FLL_TIMEOUT", "STEP_DONE",
           "LOCKED", "LOCK_TIMEOUT", "LOCK_LOST", "BAND_EDGE", "HOLD_TIMEOUT")
 CAUSE = {name: code for code, name in enumerate(CAUSES)}
@@ -31,7 +30,6 @@ FLAG_NAMES = ("SAT_MIXER", "SAT_CIC_COMB", "SAT_CIC_GAIN", "SAT_COMP_FIR", "SAT_
               "TIMING_FLAG", "TIMING_SAT", "LOOP_SAT", "AGC_GAIN_LIMIT", "BE_ALARM", "SYMBOL_SLIP",
               "LOCK_LOST", "PPS", "PPS_REJECT", "PPS_MISSING", "SYMBOL_DROP", "RECORD_DROP")
 FLAG_BITS = {name: bit for bit, name in enumerate(FLAG_NAMES)}
-FLAGS_ALL = (1 << len(FLAG_NAMES)) - 1
 
 CHECK_NAMES = ("RATIO", "HB", "MF_RATE", "CIC_SHIFT", "STEP", "STEP_RECIP", "CLOCKS", "LIMITS",
                "PACKET", "TIMING_LOOP", "FLL_LOOP", "COSTAS_LOOP", "TIMING_ORDER", "LOCK_ORDER",
@@ -141,10 +139,6 @@ BY_OFFSET = {r.offset: r for r in REGISTERS}
 
 # Registers whose read returns a word captured by the read of another one
 CAPTURED = ("NCO_FREQ_HI", "NCO_RATE", "TIME_TICKS")
-
-# Live values that a test cannot predict to the bit
-LIVE_STATUS = ("STATUS", "FLAGS", "AGC_STATUS", "LOCK_STATUS", "NCO_FREQ_LO", "NCO_FREQ_HI",
-               "NCO_RATE", "RATE_OFFSET", "BE_STATUS", "FIFO_LEVEL", "TIME_SECONDS", "TIME_TICKS")
 
 
 def addr(name):
@@ -281,10 +275,6 @@ def checks(words):
     steps, step = g("SWEEP_STEPS"), g("SWEEP_STEP")
     flag("SWEEP", not (steps == 0 or step == 0 or lg(steps) + lg(step) <= 29))
     return fail
-
-
-def is_restart(name):
-    return BY_NAME[name].restart
 
 
 # ---------------------------------------------------------------------------

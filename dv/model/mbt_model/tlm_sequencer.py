@@ -62,9 +62,3 @@ def wait_clocks(source, cause, settings):
 def sweep_offset(index):
     """Step offset k of sweep step i in centre-out order."""
     return 0 if index == 0 else ((index + 1) // 2 if index % 2 else -(index // 2))
-
-
-def describe(event):
-    source, target, cause = event
-    return f"{STATES[source] if source < len(STATES) else source} -> " \
-           f"{STATES[target] if target < len(STATES) else target} ({CAUSES[cause] if cause < len(CAUSES) else cause})"
