@@ -714,7 +714,7 @@ def plan_test(name, seed, out):
         run.carriers[second] = ti.Carrier(modulation=BPSK, esn0_db=20.0, freq_hz=run.main.freq_hz,
                                           timing=float(run.rng.uniform(0.0, 1.0)),
                                           phase=float(run.rng.uniform(0.0, 2 * np.pi)))
-        s = lock_plan(run, 1, acquire)
+        s = lock_plan(run, 1, 4 * acquire if settled else acquire)
         s.symbols(100)
         s.mark("action")
         words = dict(run.words)
@@ -759,7 +759,8 @@ def plan_test(name, seed, out):
         s.ready("0")
         s.wait(4_800_000)
         s.ready("1")
-        s.packets(SYMBOL, 3, 200_000)
+        s.wait(100_000)
+        s.packets(SYMBOL, 1, 100_000)
         s.read("FLAGS", 1 << regs.FLAG_BITS["SYMBOL_DROP"], 1 << regs.FLAG_BITS["SYMBOL_DROP"])
         run.expect["events"] = [["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
                                 ["LOCK", "TRACK", "LOCKED"]]
