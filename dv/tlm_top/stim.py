@@ -281,7 +281,7 @@ def commit_cases():
         shift = ti.cic_settings(ratio)[0] if shift is None else shift
         return {"CIC_RATIO": ratio, "HB_COUNT": hb, "CIC_SHIFT": shift}
 
-    # matched-filter rate, the review's two cases first
+    # matched-filter rate: R 16 with H 0 refused, R 2^H = 38 accepted
     cases.append(("R 16, H 0", chain(16, 0)))
     cases.append(("R 38, H 0", chain(38, 0)))
     cases.append(("R 37, H 0", chain(37, 0)))
