@@ -738,6 +738,15 @@ def check_run(expect, admitted, built, last, packets, status, state, marks, rest
             failures.add(f"TRACK at sample {first}, the fade starts at {expect['track_before']}")
     if "sweep" in expect:
         check_sweep(expect, state, status, marks, failures)
+    check_sweep_writes(expect, state, failures)
+    if "pull_in_drift_hz" in expect:
+        carrier = expect["carriers"][str(expect["channel"])]["freq_hz"]
+        for (cycle, before, after), freqs in zip(state.changes(), state.freqs):
+            if before == "PULL_IN" and after == "SWEEP" and len(freqs) == 2:
+                miss = freqs[1] * ti.F_CLOCK / 2.0**64 - carrier
+                info(f"end of PULL_IN at {cycle}: NCO {miss:+.1f} Hz from the carrier")
+                if abs(miss) > expect["pull_in_drift_hz"]:
+                    failures.add(f"PULL_IN left the NCO {miss:+.1f} Hz from the carrier at {cycle}")
     if expect.get("pps_reject"):
         check_pps_reject(packets, marks, failures)
 
@@ -758,6 +767,24 @@ def check_pps_reject(packets, marks, failures):
             failures.add(f"packet {before[-1]['sequence']} before the PPS glitch has PPS_REJECT")
         if len(after) > 1 and after[1]["pps_reject"]:
             failures.add(f"packet {after[1]['sequence']} repeats PPS_REJECT")
+
+
+def check_sweep_writes(expect, state, failures):
+    """The NCO at each PULL_IN entry from SWEEP sits on its step of the frame."""
+    settings = expect["settings"]
+    steps = settings["sweep_steps"]
+    step = settings["sweep_step"] << 32
+    visits = 0
+    for (cycle, before, after), freqs in zip(state.changes(), state.freqs):
+        if before == "SWEEP" and after == "PULL_IN" and len(freqs) == 2:
+            visits += 1
+            k = seq.sweep_offset(visits % (2 * steps + 1))
+            wanted = settings["nominal"] + k * step
+            miss = (freqs[1] - wanted) * ti.F_CLOCK / 2.0**64
+            if abs(miss) > 1.0:
+                failures.add(f"NCO {miss:+.1f} Hz from sweep step {k} at the PULL_IN entry at {cycle}")
+    if visits:
+        info(f"{visits} sweep writes put the NCO on its step")
 
 
 def check_sweep(expect, state, status, marks, failures):

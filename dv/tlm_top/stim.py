@@ -709,7 +709,8 @@ def plan_test(name, seed, out):
         settled = name.endswith("settled")
         run = Run(name, seed, 5_600_000 if settled else 1_800_000, modulation=BPSK)
         run.predict(offset_hz=150.0)
-        run.fields.update(PACKET_SYMBOLS=256, TIMING_SETTLE=2500 if settled else 256)
+        run.fields.update(PACKET_SYMBOLS=256, TIMING_SETTLE=2500 if settled else 256,
+                          FLL_TIMEOUT=1200 if settled else 400)
         second = (run.channel + 3) % 4
         run.carriers[second] = ti.Carrier(modulation=BPSK, esn0_db=20.0, freq_hz=run.main.freq_hz,
                                           timing=float(run.rng.uniform(0.0, 1.0)),
@@ -775,6 +776,19 @@ def plan_test(name, seed, out):
         s = lock_plan(run, 3, 900_000)
         run.expect["sweep"] = {"offset_steps": offset, "step_hz": step_hz}
         run.expect["events"] = None
+        run.expect["max_drops"] = 0
+    elif name == "sweep_centre":
+        # With no steps each side every SWEEP visit puts the NCO back on the
+        # frame, and the long settle keeps PULL_IN from ending any other way.
+        run = Run(name, seed, 1_500_000, modulation=BPSK)
+        run.predict(offset_hz=150.0)
+        run.fields.update(SWEEP_STEPS=0, FLL_TIMEOUT=200, TIMING_SETTLE=5000)
+        s = run.setup()
+        s.write("CONTROL", 1)
+        s.mark("enable")
+        s.wait(1_400_000)
+        run.expect["pull_in_drift_hz"] = 4 * 150.0 + 100.0
+        run.expect["min_symbol_packets"] = 0
         run.expect["max_drops"] = 0
     elif name == "reset_mid_traffic":
         run = Run(name, seed, 700_000, modulation=BPSK)

@@ -211,6 +211,7 @@ module tb_tlm_top;
   `MBT_TEST("backpressure", test_plan())
   `MBT_TEST("sweep_steps", test_plan())
   `MBT_TEST("sweep_between", test_plan())
+  `MBT_TEST("sweep_centre", test_plan())
   `MBT_TEST("status_events", test_plan())
   `MBT_TEST("symbol_drops", test_plan())
 
