@@ -7,7 +7,7 @@ FILELIST := rtl/mbt.f
 # Telemetry demodulator, the second top level
 TLM_TOP := mbt_tlm_top
 TLM_FILELIST := rtl/tlm.f
-TLM_BENCHES := tlm_front tlm_sync tlm_carrier tlm_output tlm_ctrl tlm_demod
+TLM_BENCHES := tlm_front tlm_sync tlm_carrier tlm_output tlm_ctrl tlm_demod tlm_top
 
 BENCHES := frontend decim track acq holdover holdover_ind meas output top $(TLM_BENCHES)
 
@@ -63,6 +63,7 @@ test-long:
 	$(PYTHON) dv/run.py acq_long --timeout 3600
 	$(PYTHON) dv/run.py top --long
 	$(PYTHON) dv/run.py tlm_demod_long --timeout 36000
+	$(PYTHON) dv/run.py tlm_top_long
 
 FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo
 

@@ -113,7 +113,7 @@ def write_adc(path, words):
 
 
 # Pipeline of the chain from the last ADC sample of a window to the output
-CHAIN_PIPELINE = {0: 67, 1: 87, 2: 109, 3: 131, 4: 153, 5: 175, 6: 197}
+CHAIN_PIPELINE = {0: 68, 1: 88, 2: 110, 3: 132, 4: 154, 5: 176, 6: 198}
 AGC_LATENCY = 9
 MF_LATENCY = 76
 TIMING_LATENCY = 20
