@@ -7,7 +7,7 @@ FILELIST := rtl/mbt.f
 # Telemetry demodulator, the second top level
 TLM_TOP := mbt_tlm_top
 TLM_FILELIST := rtl/tlm.f
-TLM_BENCHES := tlm_front tlm_sync tlm_carrier tlm_output tlm_ctrl
+TLM_BENCHES := tlm_front tlm_sync tlm_carrier tlm_output tlm_ctrl tlm_demod tlm_top
 
 BENCHES := frontend decim track acq holdover holdover_ind meas output top $(TLM_BENCHES)
 
@@ -44,6 +44,7 @@ synth-tlm:
 
 # Every bench is built once, side by side, and all tests share one pool of jobs.
 # The builds carry line and branch counters, so make coverage reads this run.
+# Tests marked long in a tests.list are left to make test-long.
 test: test-header
 	$(PYTHON) dv/run.py --coverage $(BENCHES)
 
@@ -55,10 +56,14 @@ test-header:
 $(addprefix test-,$(BENCHES)): test-%:
 	$(PYTHON) dv/run.py $*
 
-# Statistical targets over long runs, outside CI (about an hour each)
+# Statistical benches over long runs (about an hour each) and the top-level
+# tests marked long, outside CI. Every release runs it.
 test-long:
 	$(PYTHON) dv/run.py track_long --timeout 5400
 	$(PYTHON) dv/run.py acq_long --timeout 3600
+	$(PYTHON) dv/run.py top --long
+	$(PYTHON) dv/run.py tlm_demod_long --timeout 36000
+	$(PYTHON) dv/run.py tlm_top_long
 
 FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo
 

@@ -575,7 +575,7 @@ update start (``nco_status_i`` taken) to ``nco_cmd_o``    WRITE_DELAY = 28
 on-time symbol to the new ``lock_metric``                 LOCK_METRIC_LATENCY = 29
 on-time symbol to the new ``carrier_locked``              LOCK_LATENCY = 30
 ``be_error.valid`` to ``fll_converged`` or alarm          FLL_STATUS_LATENCY = 5
-last symbol of a block to ``esn0_valid``                  ESN0_LATENCY = 33
+last symbol of a block to ``esn0_valid``                  ESN0_LATENCY = 35
 ========================================================  ==========================
 
 A path of L clocks turns an input in clock n into an output in clock n + L.
@@ -601,7 +601,7 @@ Assertions
 Unit testbench
 --------------
 
-``python3 dv/run.py tlm_carrier`` feeds the carrier unit, the lock detector
+``make test-tlm_carrier`` feeds the carrier unit, the lock detector
 and the Es/N0 estimator from a behavioural NCO at 120 clocks a symbol (with a
 jitter of up to 4 clocks), with the NCO phase delayed by 8 symbols to stand
 for the chain. The Es/N0 tests run the estimator alone at 64 clocks a symbol.
@@ -621,10 +621,6 @@ ramp_third      QPSK on a ramp of 0.001 Rs per 1,000 symbols, third order,    0.
                 writes within 5% of the ramp
 fll_pullin      FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00027 Rs left, locked
                 Converged, under 0.005 Rs left, no alarm, locked at the end
-handover_busy   QPSK at 0.002 Rs, both loops steering through a handover of   15 in the same clock, 42 on
-                400 updates, band-edge errors 20 to 28 clocks after every     a busy engine
-                fourth symbol. At least 3 FLL requests meet a Costas request
-                in the same clock and 10 find the engine busy
 lock_dwell      BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
                 three lock state changes
 alarm           Costas lock with the band-edge error biased by 1,024 LSBs     alarm raised
@@ -632,6 +628,19 @@ esn0_3          three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.
                 M2M4 in floating point, mean within 0.5 dB
 esn0_8          as above at 8 dB                                              7.91, 7.72, 7.95 dB
 esn0_15         as above at 15 dB                                             14.93, 15.09, 15.11 dB
+esn0_floor      noise alone in 100 blocks of 64 symbols, some block at        45 blocks at -10.0 dB
+                -10.0 dB and the mean below 0 dB
+esn0_small      QPSK at an amplitude of 40 and 20 dB in 10 blocks of 64       40.0 dB in every block
+                symbols, where the floor in S4 makes x negative, every block
+                at 40.0 dB
+zero_symbols    BPSK lock as in costas_bpsk with I = Q = 0 from symbol 1,500  lock, unlock, lock
+                to 2,000, all 500 zero, three lock state changes and the
+                phase error check
+handover_busy   QPSK at 0.002 Rs, both loops steering through a handover of   15 in the same clock, 42 on
+                400 updates, band-edge errors 20 to 28 clocks after every     a busy engine
+                fourth symbol. At least 3 FLL requests meet a Costas request
+                in the same clock and 10 find the engine busy
 ==============  ============================================================  ============================
 
-The whole list takes about 110 CPU-seconds.
+The first nine rows take about 110 CPU-seconds, and the three after them add
+about 25 with the coverage counters on.

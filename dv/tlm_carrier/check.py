@@ -394,12 +394,13 @@ def model_esn0(trace):
             m2 = sum2 / size
             m4 = (sum4 * 2**20) / size
             root = math.sqrt(max(2 - m4 / m2**2, 1e-12))
-            exact.append(10 * math.log10(root / (1 - root)))
+            # A below 1 (the S4 floor at small amplitudes) has no M2M4 value
+            exact.append(10 * math.log10(root / (1 - root)) if root < 1 else math.inf)
             sum2 = sum4 = count = 0
     return results, exact
 
 
-def check_esn0(trace, checker):
+def check_esn0(trace, checker, reference=True):
     expected, exact = model_esn0(trace)
     got = [value for _, value in trace.esn0]
     if len(got) != len(expected):
@@ -407,9 +408,9 @@ def check_esn0(trace, checker):
     for number, (want, have) in enumerate(zip(expected, got)):
         if want != have:
             checker.fail(f"Es/N0 block {number}: got {have}, model {want}")
-    for number, (have, reference) in enumerate(zip(got, exact)):
-        if abs(have / 256 - reference) > 0.05:
-            checker.fail(f"Es/N0 block {number}: {have / 256:.3f} dB against M2M4 {reference:.3f} dB")
+    for number, (have, value) in enumerate(zip(got, exact)):
+        if reference and abs(have / 256 - value) > 0.05:
+            checker.fail(f"Es/N0 block {number}: {have / 256:.3f} dB against M2M4 {value:.3f} dB")
     print("Es/N0 blocks (dB):", " ".join(f"{v / 256:.2f}" for v in got))
     return got
 
@@ -445,7 +446,7 @@ def main():
         locked, transitions = check_lock(trace, checker)
         seen = check_fll_status(trace, checker)
 
-    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell"):
+    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell", "zero_symbols"):
         errors = phase_errors(trace, len(trace.symbols) - 500)
         print(f"phase error over the last 500 symbols: RMS {rms(errors):.4f} turn")
         if rms(errors) > 0.02:
@@ -460,6 +461,14 @@ def main():
         print(f"mean written rate {rate:.0f} over the last 500 writes, carrier rate {want}")
         if abs(rate - want) > 0.05 * abs(want):
             checker.fail("mean loop rate more than 5% off the carrier rate")
+    if name == "zero_symbols":
+        zeros = [entry for entry in trace.symbols
+                 if 1500 <= entry[0] < 2000 and entry[2] == 0 and entry[3] == 0]
+        print(f"{len(zeros)} zero symbols, {transitions} lock state changes")
+        if len(zeros) != 500:
+            checker.fail(f"{len(zeros)} zero symbols in the burst, expected 500")
+        if transitions != 3:
+            checker.fail(f"{transitions} lock state changes, zero symbols should unlock and relock")
     if name == "lock_dwell" and transitions < 3:
         checker.fail(f"{transitions} lock state changes, the noise burst should give 3")
     if name == "fll_pullin":
@@ -487,7 +496,20 @@ def main():
             checker.fail("too few band-edge requests against the Costas updates")
     if name == "alarm" and not seen["alarm"]:
         checker.fail("band-edge alarm never raised under a biased error")
-    if name.startswith("esn0_"):
+    # Clamped ends of the table: M2M4 in floating point has no finite value to compare
+    if name == "esn0_floor":
+        got = check_esn0(trace, checker, reference=False)
+        floor = esn0_table()[256]
+        print(f"{got.count(floor)} of {len(got)} blocks at {floor / 256:.1f} dB")
+        if floor != -2560 or got.count(floor) == 0:
+            checker.fail("no block of noise alone read -10.0 dB")
+        if not got or sum(got) / len(got) > 0:
+            checker.fail("noise alone reads above 0 dB on average")
+    elif name == "esn0_small":
+        got = check_esn0(trace, checker, reference=False)
+        if len(got) != 10 or any(value != 40 * 256 for value in got):
+            checker.fail("a small signal with its S4 floor loss did not read 40.0 dB in every block")
+    elif name.startswith("esn0_"):
         got = check_esn0(trace, checker)
         target = float(name.split("_")[1])
         if not got:

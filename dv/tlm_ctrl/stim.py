@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Register sets for the commit-check test, each with the SHADOW_CHECK value
-that the rules of the interface page give for it."""
+that the rules of the interface page give for it, and the register map's
+accesses for the register test."""
 
 import argparse
 import math
@@ -232,19 +233,140 @@ def writes(s):
     ]
 
 
-# Register map of the interface page
-READ_ONLY = [0x000, 0x004, 0x010] + list(range(0x018, 0x044, 4))
+# Register map of the interface page: offset, writable fields (high, low bit), reset value
+def field_mask(*fields):
+    mask = 0
+    for high, low in fields:
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    return mask
+
+
+FULL = (31, 0)
+CONFIG = [
+    (0x100, field_mask((9, 0), (21, 16)), 0x0015_0032),
+    (0x104, field_mask((17, 0)), 0x36F9C),
+    (0x108, field_mask((1, 0), (10, 8)), 0),
+    (0x10C, field_mask((23, 0)), 0),
+    (0x110, field_mask(FULL), 0),
+    (0x114, field_mask(FULL), 0x8000_0000),
+    (0x118, field_mask(FULL), 0xFFFF_FFFF),
+    (0x11C, field_mask(FULL), 0x7FFF_FFFF),
+    (0x140, field_mask((15, 0), (19, 16), (23, 20)), 0x1A00),
+    (0x144, field_mask((15, 0), (31, 16)), 0),
+    (0x150, field_mask(FULL), 0x5555_5555),
+    (0x154, field_mask((23, 0)), 0x60_0000),
+    (0x158, field_mask(FULL), 0x7B31_7DD0),
+    (0x15C, field_mask(FULL), 0x691F_FE16),
+    (0x160, field_mask((23, 0)), 0),
+    (0x164, field_mask((23, 0)), 0),
+    (0x168, field_mask((23, 0)), 0),
+    (0x170, field_mask((0, 0)), 0),
+    (0x174, field_mask(FULL), 0),
+    (0x178, field_mask(FULL), 0),
+    (0x17C, field_mask(FULL), 0),
+    (0x180, field_mask(FULL), 0),
+    (0x184, field_mask(FULL), 0),
+    (0x188, field_mask((0, 0), (7, 4), (31, 16)), 0),
+    (0x18C, field_mask((15, 0), (31, 16)), 0x0001_0000),
+    (0x190, field_mask((15, 0), (31, 16)), 0x0001_FFFF),
+    (0x194, field_mask((19, 0)), 0x258),
+    (0x198, field_mask((19, 0)), 0x190),
+    (0x19C, field_mask((3, 0)), 0),
+    (0x1A0, field_mask(FULL), 0),
+    (0x1A4, field_mask(FULL), 0),
+    (0x1A8, field_mask((3, 0), (7, 4)), 0),
+    (0x1C0, field_mask(FULL), 0),
+    (0x1C4, field_mask(FULL), 0),
+    (0x1C8, field_mask(FULL), 0),
+    (0x1CC, field_mask(FULL), 0),
+    (0x1D0, field_mask((7, 0)), 0),
+    (0x1D4, field_mask((15, 0), (31, 16)), 0x0040_0400),
+    (0x1D8, field_mask((15, 0), (31, 16)), 0x0400_0400),
+    (0x1E0, field_mask((10, 0), (19, 16), (24, 24), (25, 25), (26, 26)), 0x0700_0100),
+    (0x1E4, field_mask(FULL), 0),
+    (0x060, field_mask((29, 0)), 0x23C3_4600),
+    (0x064, field_mask((29, 0)), 0xEA60),
+]
+for bank in (0x200, 0x300, 0x400):
+    for k in range(33):
+        reset = 0x1FFFF if bank == 0x200 and k == 32 else 0
+        CONFIG.append((bank + 4 * k, field_mask((17, 0)), reset))
+
+# Read-only and write-only registers that read as constants with the bench's idle status
+READ_ONLY = [(0x000, 0x4D42_5454), (0x004, 0x0001_0000)]
+READ_ONLY += [(address, 0) for address in range(0x010, 0x044, 4) if address != 0x014]
+WRITE_ONLY = [0x00C, 0x068, 0x06C, 0x074]
+UNMAPPED = [0x044, 0x070, 0x120, 0x148, 0x16C, 0x284, 0x384, 0x484, 0x488, 0xFFC]
+
+
+def register_lines(rng):
+    lines = []
+
+    # Reset values
+    for address, mask, reset in CONFIG:
+        lines.append(f"r {address:03x} {reset:08x}")
+    for address, value in READ_ONLY:
+        lines.append(f"r {address:03x} {value:08x}")
+    for address in WRITE_ONLY:
+        lines.append(f"r {address:03x} 00000000")
+
+    # Host load in IDLE, seen through the captured NCO words
+    nominal = rng.getrandbits(64)
+    lines += [f"w 1c0 {nominal & 0xFFFFFFFF:08x}", f"w 1c4 {nominal >> 32:08x}", "w 1c8 00000000",
+              "w 00c 00000001", "i 20"]
+    lines += ["r 024 00000000", f"r 020 {nominal & 0xFFFFFFFF:08x}", f"r 024 {nominal >> 32:08x}",
+              "r 028 00000000"]
+
+    # Live status: the Es/N0 word changes only with a block end
+    esn0 = 0
+    for valid in (1, 0, 1):
+        gain, rate, error, metric, new_esn0 = (rng.getrandbits(w) for w in (16, 32, 16, 16, 16))
+        levels = rng.getrandbits(5) | 0b11000
+        if valid:
+            esn0 = new_esn0
+        lines.append(f"d {gain:04x} {rate:08x} {error:04x} {metric:04x} {new_esn0:04x} {valid} "
+                     f"{levels:02x}")
+        converged, handover, locked, alarm, timing_flag = ((levels >> bit) & 1 for bit in range(5))
+        status = converged << 8 | handover << 9 | locked << 11 | alarm << 12 | timing_flag << 13
+        lines += [f"r 018 {gain:08x}", f"r 01c {esn0 << 16 | metric:08x}", f"r 02c {rate:08x}",
+                  f"r 030 {error:08x}", f"m 010 {status:08x} {~(1 << 10) & 0xFFFFFFFF:08x}"]
+
+    # Sticky BE_ALARM and TIMING_FLAG stay set while their levels are high
+    flags = 1 << 15 | 1 << 11
+    lines += [f"m 014 {flags:08x} {flags:08x}", f"w 014 {flags:08x}", f"m 014 {flags:08x} {flags:08x}"]
+    lines += ["d 0000 00000000 0000 0000 0000 0 00", f"w 014 {flags:08x}", f"m 014 00000000 {flags:08x}"]
+    lines += [f"w 06c {rng.getrandbits(32):08x}", "r 06c 00000000"]
+
+    # Random words read back through the field masks
+    words = {address: rng.getrandbits(32) for address, _, _ in CONFIG}
+    for address, _, _ in CONFIG:
+        lines.append(f"w {address:03x} {words[address]:08x}")
+    for address, mask, _ in CONFIG:
+        lines.append(f"r {address:03x} {words[address] & mask:08x}")
+
+    # Unmapped addresses and writes to read-only registers
+    for address in UNMAPPED:
+        lines.append(f"e {address:03x}")
+        lines.append(f"x {address:03x}")
+    for address, _ in READ_ONLY:
+        if address != 0x014:
+            lines.append(f"x {address:03x}")
+    return lines
+
+
+# Registers of the host-load test
+LOAD_READ_ONLY = [0x000, 0x004, 0x010] + list(range(0x018, 0x044, 4))
 TIME_SECONDS, TIME_TICKS, FLAGS = 0x038, 0x03C, 0x014
 FMIN, FMAX, NOMINAL, NOMINAL_RATE = 0x110, 0x118, 0x1C0, 0x1C8
 CLAMP_HIT = 9
 
 
-def register_cases(rng, same_commit):
+def load_cases(rng, same_commit):
     """Read-only writes, the time capture and host loads against the limits.
     The limits are committed ahead of the loads, or with each load when
     same_commit is set."""
     lines = [f"r {TIME_TICKS:03x} 00000000"]
-    for address in READ_ONLY:
+    for address in LOAD_READ_ONLY:
         lines.append(f"x {address:03x} {rng.getrandbits(32):08x}")
     for _ in range(4):
         now = (rng.getrandbits(32), rng.getrandbits(30), rng.getrandbits(1))
@@ -298,8 +420,10 @@ def main():
             for address, data in writes(case):
                 lines.append(f"w {address:03x} {data & 0xFFFFFFFF:08x}")
             lines.append(f"e {expected_fail(case):08x}")
-    elif args.test.startswith("registers"):
-        lines = register_cases(rng, args.test == "registers_same_commit")
+    elif args.test == "registers":
+        lines = register_lines(rng)
+    elif args.test.startswith("loads"):
+        lines = load_cases(rng, args.test == "loads_same_commit")
     Path(args.out, "cases.txt").write_text("\n".join(lines) + "\n")
 
 

@@ -345,7 +345,74 @@ module tb_tlm_ctrl;
   endtask
 
   // -------------------------------------------------------------------------
-  // Registers: read-only writes, the time capture and clamped host loads,
+  // Register map: reset values, read-back through the field masks, errors
+  // -------------------------------------------------------------------------
+  task automatic run_registers(input string out_dir);
+    int fd;
+    string kind;
+    int unsigned address;
+    int unsigned data;
+    int unsigned accesses;
+
+    fd = $fopen({out_dir, "/cases.txt"}, "r");
+    if (fd == 0) begin
+      fail("no cases.txt");
+      return;
+    end
+    accesses = 0;
+    while ($fscanf(fd, "%s %h", kind, address) == 2) begin
+      unique case (kind)
+        "w": begin
+          void'($fscanf(fd, "%h", data));
+          u_apb.write(12'(address), data);
+        end
+        "r": begin
+          void'($fscanf(fd, "%h", data));
+          u_apb.read_check(12'(address), data, '1, "register");
+        end
+        "m": begin
+          logic [31:0] mask;
+          void'($fscanf(fd, "%h %h", data, mask));
+          u_apb.read_check(12'(address), data, mask, "register");
+        end
+        "i": repeat (address) @(posedge clk);
+        "d": begin
+          logic [31:0] rate;
+          logic [15:0] error, metric, esn0;
+          logic valid;
+          logic [4:0] levels;
+          void'($fscanf(fd, "%h %h %h %h %h %h", rate, error, metric, esn0, valid, levels));
+          status_drive.agc_gain       = 16'(address);
+          status_drive.rate_offset    = rate;
+          status_drive.be_error       = error;
+          status_drive.lock_metric    = metric;
+          status_drive.esn0_db        = esn0;
+          status_drive.esn0_valid     = valid;
+          status_drive.fll_converged  = levels[0];
+          status_drive.handover_done  = levels[1];
+          status_drive.carrier_locked = levels[2];
+          status_drive.be_alarm       = levels[3];
+          status_drive.timing_flag    = levels[4];
+          // The block-end pulse is dropped at the falling edge, so that the
+          // status register has taken it at exactly one rising edge.
+          @(posedge clk);
+          @(negedge clk);
+          status_drive.esn0_valid = 1'b0;
+          repeat (4) @(posedge clk);
+        end
+        "e": u_apb.expect_slverr(1'b0, 12'(address));
+        "x": u_apb.expect_slverr(1'b1, 12'(address), 32'hFFFF_FFFF);
+        default: fail({"unknown access ", kind});
+      endcase
+      accesses++;
+    end
+    $fclose(fd);
+    $display("tb_tlm_ctrl: %0d register accesses", accesses);
+    if (accesses < 400) fail("too few register accesses");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Host loads: read-only writes, the time capture and clamped host loads,
   // from the list written by stim.py
   // -------------------------------------------------------------------------
   nco_cmd_t steer_writes[$];
@@ -354,7 +421,7 @@ module tb_tlm_ctrl;
     if (rst_n && nco_cmd.valid) steer_writes.push_back(nco_cmd);
   end
 
-  task automatic run_registers(input string out_dir);
+  task automatic run_loads(input string out_dir);
     int fd;
     string kind;
     logic [31:0] address;
@@ -640,7 +707,8 @@ module tb_tlm_ctrl;
       "commit_checks": run_commit_checks(out_dir);
       "sequencer": run_sequencer();
       "sweep": run_sweep();
-      "registers", "registers_same_commit": run_registers(out_dir);
+      "registers": run_registers(out_dir);
+      "loads", "loads_same_commit": run_loads(out_dir);
       default: fail({"unknown test ", test_name});
     endcase
 

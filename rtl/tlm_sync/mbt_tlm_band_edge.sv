@@ -123,26 +123,64 @@ module mbt_tlm_band_edge
       .rdata_o(read_word)
   );
 
+  tlm_cplx_t word;
   tlm_cplx_t word_q;
+
+  assign word = (FILL_W'(tap_q) >= base_fill_q) ? '0 : tlm_cplx_t'(read_word);
 
   always_ff @(posedge clk_i) begin
     if (busy_q && phase_q == TAP_PHASE_W'(1)) begin
-      word_q <= (FILL_W'(tap_q) >= base_fill_q) ? '0 : tlm_cplx_t'(read_word);
+      word_q <= word;
     end
   end
 
   // Products: be_re x_re, be_re x_im, be_im x_re, be_im x_im
-  logic                    product_valid;
-  logic [       1:0]       product_sum;
-  coef_t                   product_coef;
-  logic [MAC_DATA_W-1:0]   product_data;
-  logic                    mac_valid;
-  logic signed [     47:0] mac_sum;
+  // Phases 2 to 5 of a tap feed the MAC. Its operands are registered one
+  // phase ahead, so the tap mux and the data select stay out of the product
+  // clock. The tap tables are padded to a power of two with zeros.
+  logic [2**TAP_W-1:0][COEF_W-1:0] be_re_table;
+  logic [2**TAP_W-1:0][COEF_W-1:0] be_im_table;
+  logic                            operand_valid_q;
+  logic [      MAC_DATA_W-1:0]     operand_q;
+  coef_t                           coef_q;
+  logic                            tap_first_q;
+  logic                            tap_last_q;
+  logic                            mac_valid;
+  logic signed [            47:0]  mac_sum;
 
-  assign product_valid = busy_q && phase_q >= TAP_PHASE_W'(2) && !clear_i;
-  assign product_sum   = 2'(phase_q - TAP_PHASE_W'(2));
-  assign product_coef  = product_sum[1] ? coef_t'(cfg_i.be_im[tap_q]) : coef_t'(cfg_i.be_re[tap_q]);
-  assign product_data  = product_sum[0] ? MAC_DATA_W'(word_q.im) : MAC_DATA_W'(word_q.re);
+  assign be_re_table = (2 ** TAP_W * COEF_W)'(cfg_i.be_re);
+  assign be_im_table = (2 ** TAP_W * COEF_W)'(cfg_i.be_im);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= busy_q && phase_q >= TAP_PHASE_W'(1)
+          && phase_q <= TAP_PHASE_W'(PHASES - 2) && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tap_first_q <= tap_q == '0;
+    tap_last_q  <= tap_q == TAP_W'(BE_TAPS - 1);
+    unique case (phase_q)
+      TAP_PHASE_W'(1): begin
+        operand_q <= MAC_DATA_W'(word.re);
+        coef_q    <= coef_t'(be_re_table[tap_q]);
+      end
+      TAP_PHASE_W'(2): begin
+        operand_q <= MAC_DATA_W'(word_q.im);
+      end
+      TAP_PHASE_W'(3): begin
+        operand_q <= MAC_DATA_W'(word_q.re);
+        coef_q    <= coef_t'(be_im_table[tap_q]);
+      end
+      TAP_PHASE_W'(4): begin
+        operand_q <= MAC_DATA_W'(word_q.im);
+      end
+      default: ;
+    endcase
+  end
 
   mbt_decim_mac #(
       .PRODUCTS  (1),
@@ -151,11 +189,11 @@ module mbt_tlm_band_edge
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(clear_i),
-      .valid_i(product_valid),
-      .first_i(tap_q == '0),
-      .last_i (tap_q == TAP_W'(BE_TAPS - 1)),
-      .coef_i (product_coef),
-      .data_i (product_data),
+      .valid_i(operand_valid_q),
+      .first_i(tap_first_q),
+      .last_i (tap_last_q),
+      .coef_i (coef_q),
+      .data_i (operand_q),
       .valid_o(mac_valid),
       .sum_o  (mac_sum)
   );
@@ -289,22 +327,32 @@ module mbt_tlm_band_edge
   end
 
   // Block sum, two 24-bit chunks
+  // The lower chunk takes d in the clock after the difference. The top bits
+  // of d are added a clock later with the registered carry (the difference
+  // words hold until the next output), and the upper chunk then takes them in
+  // two 12-bit halves, so the block sum is complete four clocks later.
+  localparam int unsigned TOP_W = DIFF_W - CHUNK_W;
+  localparam int unsigned HALF_W = CHUNK_W / 2;
+
   logic [ CHUNK_W-1:0] diff_low;
   logic                diff_low_carry;
+  logic                diff_low_carry_q;
+  logic [   TOP_W-1:0] diff_top;
+  logic                unused_diff_top_carry;
   logic [ CHUNK_W-1:0] acc_low_q;
   logic [ CHUNK_W-1:0] acc_high_q;
   logic [ CHUNK_W-1:0] acc_low_next;
   logic                acc_low_carry;
   logic                acc_low_carry_q;
   logic [ CHUNK_W-1:0] diff_high_q;
-  logic                low_valid_q;
-  logic                high_valid_q;
+  logic [         3:0] sum_stage_q;
   logic                block_first_q;
   logic                block_last_q;
   logic                block_last_low_q;
+  logic                restart_q;
+  logic                acc_middle_carry_q;
   logic [ BLOCK_W-1:0] block_count_q;
   logic [ BLOCK_W-1:0] block_end;
-  logic                unused_diff_carry;
 
   assign block_end = BLOCK_W'((BLOCK_W + 1)'(1) << cfg_i.be_block_log2) - BLOCK_W'(1);
 
@@ -318,9 +366,15 @@ module mbt_tlm_band_edge
       .carry_o(diff_low_carry)
   );
 
-  logic [DIFF_W-CHUNK_W-1:0] diff_top;
-  assign diff_top = diff_sum_q[DIFF_W-1:CHUNK_W] + diff_carry_q[DIFF_W-1:CHUNK_W]
-      + (DIFF_W - CHUNK_W)'(diff_low_carry);
+  mbt_prefix_add #(
+      .WIDTH(TOP_W)
+  ) u_diff_top_add (
+      .a_i    (diff_sum_q[DIFF_W-1:CHUNK_W]),
+      .b_i    (diff_carry_q[DIFF_W-1:CHUNK_W]),
+      .carry_i(diff_low_carry_q),
+      .sum_o  (diff_top),
+      .carry_o(unused_diff_top_carry)
+  );
 
   mbt_prefix_add #(
       .WIDTH(CHUNK_W)
@@ -332,38 +386,72 @@ module mbt_tlm_band_edge
       .carry_o(acc_low_carry)
   );
 
+  // The restart of the upper half is kept from the lower half's clock,
+  // because block_last_q moves on in that clock
+  logic [HALF_W-1:0] acc_middle_next;
+  logic              acc_middle_carry;
+  logic [HALF_W-1:0] acc_top_next;
+  logic              unused_acc_top_carry;
+
+  mbt_prefix_add #(
+      .WIDTH(HALF_W)
+  ) u_acc_middle_add (
+      .a_i    (block_last_q ? '0 : acc_high_q[HALF_W-1:0]),
+      .b_i    (diff_high_q[HALF_W-1:0]),
+      .carry_i(acc_low_carry_q),
+      .sum_o  (acc_middle_next),
+      .carry_o(acc_middle_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(HALF_W)
+  ) u_acc_top_add (
+      .a_i    (restart_q ? '0 : acc_high_q[CHUNK_W-1:HALF_W]),
+      .b_i    (diff_high_q[CHUNK_W-1:HALF_W]),
+      .carry_i(acc_middle_carry_q),
+      .sum_o  (acc_top_next),
+      .carry_o(unused_acc_top_carry)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_valid_q      <= 1'b0;
-      high_valid_q     <= 1'b0;
-      block_first_q    <= 1'b1;
-      block_last_q     <= 1'b0;
-      block_last_low_q <= 1'b0;
-      block_count_q    <= '0;
-      acc_low_q        <= '0;
-      acc_high_q       <= '0;
-      acc_low_carry_q  <= 1'b0;
-      diff_high_q      <= '0;
+      sum_stage_q        <= '0;
+      block_first_q      <= 1'b1;
+      block_last_q       <= 1'b0;
+      block_last_low_q   <= 1'b0;
+      restart_q          <= 1'b0;
+      block_count_q      <= '0;
+      acc_low_q          <= '0;
+      acc_high_q         <= '0;
+      acc_low_carry_q    <= 1'b0;
+      acc_middle_carry_q <= 1'b0;
+      diff_low_carry_q   <= 1'b0;
+      diff_high_q        <= '0;
     end else if (clear_i) begin
-      low_valid_q   <= 1'b0;
-      high_valid_q  <= 1'b0;
+      sum_stage_q   <= '0;
       block_first_q <= 1'b1;
       block_count_q <= '0;
     end else begin
-      low_valid_q  <= diff_valid_q;
-      high_valid_q <= low_valid_q;
+      sum_stage_q <= {sum_stage_q[2:0], diff_valid_q};
       if (diff_valid_q) begin
         acc_low_q        <= acc_low_next;
         acc_low_carry_q  <= acc_low_carry;
-        diff_high_q      <= CHUNK_W'($signed(diff_top));
+        diff_low_carry_q <= diff_low_carry;
         block_first_q    <= block_count_q == block_end;
         block_last_low_q <= block_count_q == block_end;
         block_count_q    <= (block_count_q == block_end) ? '0 : block_count_q + BLOCK_W'(1);
       end
-      if (low_valid_q) begin
-        acc_high_q   <= (block_last_q ? '0 : acc_high_q) + diff_high_q
-            + CHUNK_W'(acc_low_carry_q);
-        block_last_q <= block_last_low_q;
+      if (sum_stage_q[0]) begin
+        diff_high_q <= CHUNK_W'($signed(diff_top));
+      end
+      if (sum_stage_q[1]) begin
+        acc_high_q[HALF_W-1:0] <= acc_middle_next;
+        acc_middle_carry_q     <= acc_middle_carry;
+        restart_q              <= block_last_q;
+        block_last_q           <= block_last_low_q;
+      end
+      if (sum_stage_q[2]) begin
+        acc_high_q[CHUNK_W-1:HALF_W] <= acc_top_next;
       end
     end
   end
@@ -386,8 +474,8 @@ module mbt_tlm_band_edge
       shifted_q     <= '0;
       error_o       <= '0;
     end else begin
-      shift_valid_q <= high_valid_q && block_last_q && !clear_i;
-      if (high_valid_q && block_last_q) begin
+      shift_valid_q <= sum_stage_q[3] && block_last_q && !clear_i;
+      if (sum_stage_q[3] && block_last_q) begin
         shifted_q <= acc_total >>> (6'(cfg_i.be_block_log2) + 6'd8);
       end
       error_o.valid <= shift_valid_q && !clear_i;
@@ -417,7 +505,7 @@ module mbt_tlm_band_edge
   `MBT_ASSERT(be_spacing_a, sample_i.valid |-> since_input_q >= SPACING, clk_i, rst_ni)
 `endif
   `MBT_ASSERT(be_idle_at_trigger_a, trigger |-> !busy_q, clk_i, rst_ni)
-  `MBT_ASSERT(be_no_overlap_a, diff_valid_q |-> !low_valid_q && !high_valid_q, clk_i, rst_ni)
+  `MBT_ASSERT(be_no_overlap_a, diff_valid_q |-> sum_stage_q == '0, clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(be_valid_known_a, error_o.valid, clk_i, rst_ni)
 
 endmodule

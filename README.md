@@ -161,12 +161,15 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on the whole design, with the
 waivers in `rtl/lint/waivers.vlt`. `make test` builds every bench in `dv/`
-once, with line and branch counters, and runs all their tests in one pool;
-`make test-<bench>` runs one bench. `make elab` checks the whole design for
-latches, combinational loops and undriven or multiply driven nets. `make
-coverage` reports the line and branch coverage of the RTL per unit and for
-the whole design, and the cover points of the verification plan, from the
-run of `make test` on the same commit (or runs the tests itself).
+once, with line and branch counters, and runs their tests in one pool, except
+the top-level tests marked `long` in `dv/top/tests.list`; `make test-<bench>`
+runs one bench the same way. Each long test has its checks made in CI by a
+unit bench or a shorter top-level test, as `doc/verification.rst` gives.
+`make elab` checks the whole design for latches, combinational loops and
+undriven or multiply driven nets. `make coverage` reports the line and
+branch coverage of the RTL per unit and for the whole design, and the cover
+points of the verification plan, from the run of `make test` on the same
+commit (or runs the tests itself).
 `make formal` checks that the adder proofs list every adder and carry-save
 tree size that the design uses, runs the five proofs of `formal/` and then
 every proof harness's concurrent assertions in the simulator. `make mutants`
@@ -177,8 +180,10 @@ of `dv/mutants/assertion_faults.tsv`, each of which must fire its named
 assertion in the halfband engine.
 
 `make test-long`, `make synth`, `make pnr`, `make equiv` and `make gl` run
-outside CI. `make gl` runs the reset check from unknown register values in
-the simulator's four-state mode, then `main_lock_centre` on the synthesized
+outside CI. `make test-long` runs the statistical benches `track_long` and
+`acq_long` and the top-level tests marked `long`, and every release runs it.
+`make gl` runs the reset check from unknown register values in the
+simulator's four-state mode, then `main_lock_centre` on the synthesized
 netlist in its compiled two-state mode. The Python model needs NumPy and SciPy at the versions pinned in
 `dv/requirements.txt`. The team's tool commands and versions, and which tool
 runs each step, are in `tools/README.rst`.
@@ -203,11 +208,13 @@ Timing and layout
 Tests kept as known failures
 
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
-- `registers_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `registers` commits the limits first and passes.
+- `loads_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `loads` commits the limits first and passes.
 
 CI
 
-- The CI run of commit 645ed74 (`.ci/run` in a fresh clone with an empty HOME) took 79 minutes, over the half-hour aim, while the layouts and the gate-level run shared the 8 cores; it has not been timed on an idle machine. The top-level tests now run longer because the legal FLL and lock dwells are longer than before, and the adder proofs took about 10% of the top bench's run time off, not the third that was expected.
+- `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimate about 400 core-minutes and 58 minutes, still over the 40 minutes that the receiver's CI may take; the run has not been timed since.
+- The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
+- The coverage figures of the table come from a run with every top-level test. `make coverage` has not been run with the long tests left out, so a line or branch that only a long test reaches would now count as missed.
 - The five equivalence proofs of the demodulator's planted faults, each with one control, add 13.6 CPU-minutes (8.2 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
 - In that run `reg_commit` failed before simulation, because its case list still held the old convergence-off setting (a zero FLL dwell), which the model, following the specification, no longer counts as off. The case list was corrected afterwards and `reg_commit` passed alone on the release RTL; the coverage figures of that run count every other test.
 
@@ -220,7 +227,7 @@ Verification gaps
 - `stat40` and `stat40_1m` replay only their first seed bit for bit against the model; the other 99 seeds check the hit count.
 - `hump_edge` finds the beacon on its suite seed and on 11 of 12 other seeds tried outside the suite; on seed 2 an eligible hump edge beats the beacon in its verification spectra twice, with the model agreeing, because verification takes the largest eligible window in band.
 - The line test's exact threshold edge is checked at the candidate pass only (`line_equal`, `line_above`); the verification pass is covered by the replayed seeds.
-- At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`); `cic_retune` at the front-end bench is the bit-exact check.
+- At the top level a retune inside a CIC decimation happens at one phase of the 75-clock period (`main_lock_sweep`, in `make test-long` only); `cic_retune` at the front-end bench is the bit-exact check.
 - The zero-threshold, zero-dwell FLL setting, for which COMMIT now applies both dwell checks, is not played by a test.
 - `seq_reacq_budget` runs with a legal lock dwell but does not check the held rate; `seq_holdover`, `seq_reacquire` and `seq_pll_holdover` keep the 500 Hz main-path loop, and the other holdover tests use a 1,050 Hz loop.
 - `acq_silent` allows 10% on each window and on the sweep deadline, a margin of the test and not of the specification.
@@ -238,7 +245,7 @@ Verification gaps
 - `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66, M70 and M72 test the checks rather than the design.
 - The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
 - The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
-- `registers` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
+- `loads` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
 - `gardner_exact` sends interpolants 8 clocks apart, closer than the timing unit does, and the detector inside the timing unit is checked only through the closed-loop tests.
 
 Design
