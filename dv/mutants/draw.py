@@ -90,6 +90,8 @@ def main():
     parser.add_argument("--data", type=int, default=3, help="data lines per unit")
     parser.add_argument("--seed", default="mbt-mutants-1")
     parser.add_argument("--units", nargs="*", default=UNITS, choices=UNITS + TLM_UNITS)
+    parser.add_argument("--first-id", type=int,
+                        help="number of the first new row, above every id the table ever held")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines of the units and write nothing")
     opts = parser.parse_args()
@@ -112,6 +114,11 @@ def main():
         return
     rows = list(existing)
     next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
+    # A row that left the table keeps its id, so a draw after it starts above it
+    if opts.first_id is not None:
+        if opts.first_id < next_id:
+            raise SystemExit(f"--first-id {opts.first_id} is below M{next_id:02d}")
+        next_id = opts.first_id
     for unit, kind, count in [(u, k, n) for u in opts.units
                               for k, n in (("control", opts.control), ("data", opts.data))]:
         keyed = {f"{c[2]}:{c[3]}": c for c in pool if c[0] == unit and c[1] == kind}
