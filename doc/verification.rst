@@ -517,7 +517,9 @@ minutes without coverage.
 
 The telemetry demodulator's rows, M46 to M75, come from one more draw (seed
 ``mbt-tlm-mutants-1``) of three control and three data-path lines in each of
-its five units. ``rtl/tlm_top`` only wires the units together and is not
+its five units. M70 and M75 left the table when the steering was rewritten,
+and M76 and M77 were drawn in their place (seed ``mbt-tlm-mutants-2``,
+``--first-id 76``, so that no id is used twice). ``rtl/tlm_top`` only wires the units together and is not
 drawn from. The carrier unit's rows run on the carrier bench ``tlm_carrier``,
 which does not hold the unit's wrapper ``mbt_tlm_demod.sv``. None of the
 wrapper's seven candidate lines was drawn. Each row names the shortest test of
@@ -553,30 +555,30 @@ M66   output  control  packet check's start flags set           ``track_only``  
 M67   output  data     arbiter beat count steps up              ``track_only``       killed, packets left behind
 M68   output  data     status interval counts up                ``mixed``            killed, packets
 M69   output  data     arbiter's first offer after reset        ``track_only``       survived, waived
-M70   ctrl    control  host term of the owner check inverted    ``sequencer``        killed, ``only_owner_passes_a``
 M71   ctrl    control  sweep never busy                         ``sweep``            killed, NCO after the step
 M72   ctrl    control  W1C flag checks removed                  ``sequencer``        equivalent, ``M72.eqy``
 M73   ctrl    data     TIME_SECONDS writable                    ``loads``            killed, no PSLVERR
 M74   ctrl    data     TIME_TICKS bit 31 set                    ``loads``            killed, TIME_TICKS
-M75   ctrl    data     limit compares never made                ``loads``            killed, host load not clamped
+M76   ctrl    control  sweep load or recentre needs both        ``sweep``            killed, NCO after the step
+M77   ctrl    data     sweep rate adds the NCO rate             ``sweep``            killed, ``delta_matches_a``
 ===== ======= ======== ======================================== ==================== ======================================
 
-Twelve rows survived the unit benches as they were. Six of them needed a test:
-``open_loop_reset`` runs the open-loop case from reset without a clear,
-``gardner_exact`` drives the Gardner detector alone with 3,000 errors, a third
-of them with the ten dropped bits all ones, ``handover_busy`` sends the
-band-edge errors 20 to 28 clocks after a symbol during the handover, so that
-FLL requests meet a Costas request in the same clock or a busy engine, and
-``loads`` writes every read-only register, checks the capture of
+Eleven of these rows survived the unit benches as they were. Five of them
+needed a test: ``open_loop_reset`` runs the open-loop case from reset without
+a clear, ``gardner_exact`` drives the Gardner detector alone with 3,000
+errors, a third of them with the ten dropped bits all ones, ``handover_busy``
+sends the band-edge errors 20 to 28 clocks after a symbol during the handover,
+so that FLL requests meet a Costas request in the same clock or a busy engine,
+and ``loads`` writes every read-only register, checks the capture of
 ``TIME_TICKS`` and makes 39 host loads one unit and one 32-bit half on either
-side of committed limits. Their expected values come from the formulas of the
-unit pages in ``check.py`` and ``stim.py``. M50, M52, M59, M61 and M72 are
-equivalent, and their proofs read the submodules that the fault does not
-touch as black boxes, which keeps each proof to a few dozen partitions. M72
-only removes three checks of the W1C flags, so its proof shows that the design
-is unchanged and says nothing about those checks. M56, M66 and M70 also sit
-in checks (an operand of ``mf_sat_extreme_a``, the packet checker of
-``mbt_tlm_output`` and the owner vector of ``only_owner_passes_a``), and each
+side of committed limits. ``loads`` also caught M75 before its line went.
+Their expected values come from the formulas of the unit pages in ``check.py``
+and ``stim.py``. M50, M52, M59, M61 and M72 are equivalent, and their proofs
+read the submodules that the fault does not touch as black boxes, which keeps
+each proof to a few dozen partitions. M72 only removes three checks of the W1C
+flags, so its proof shows that the design is unchanged and says nothing about
+those checks. M56 and M66 also sit in checks (an operand of
+``mf_sat_extreme_a`` and the packet checker of ``mbt_tlm_output``), and each
 is caught because the changed check fires on the unchanged design.
 
 M69 is waived, for the reason in ``waivers.tsv``: it moves the arbiter's first
@@ -584,10 +586,12 @@ offer after reset, which :doc:`tlm_output` leaves open.
 
 With three faulty copies and one test each at a time,
 ``python3 dv/mutants/run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl``
-(the demodulator's part of ``make mutants``) took 6.4 CPU-minutes in the
-faulty copies, builds included, and 20.6 CPU-minutes in all, with the five
-proofs and their controls and the benches' own builds already in the compiler
-cache.
+(the demodulator's part of ``make mutants``) took 9.9 CPU-minutes in the
+faulty copies, builds included, and 27.8 CPU-minutes in all with the five
+proofs, their controls and the five benches' own builds. The compiler cache
+held none of the faulty modules then, as in CI, and M76 and M77 still ran
+their whole bench. Run again with the cache filled, the same rows took 3.9 and
+16.5 CPU-minutes.
 
 Coverage
 --------
