@@ -120,7 +120,7 @@ laid out and run at gate level, unless a row says otherwise.
 | 90% of lines and branches in every unit | every unit 95.9% of lines and 96.4% of branches or more; whole design 99.2% of lines and 98.1% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units in CI: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
-| Planted faults of the telemetry demodulator killed or proved equivalent | 30 faults of five units in CI: 24 killed, M50, M52, M59, M61 and M72 proved equivalent in the same run, M69 waived with its reason; 6.4 CPU-minutes in the faulty copies, 20.6 for the whole run with the proofs | `run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl`, the demodulator's part of `make mutants` |
+| Planted faults of the telemetry demodulator killed or proved equivalent | 30 faults of five units in CI: 24 killed, M50, M52, M59, M61 and M72 proved equivalent in the same run, M69 waived with its reason; 9.9 CPU-minutes in the faulty copies with the compiler cache empty of them, 27.8 for the whole run with the proofs and the benches' builds | `run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl`, the demodulator's part of `make mutants` |
 | Proofs | five proofs pass (the joined FIFO-and-stream proof to depth 18, and the adders and carry-save trees at all 32 sizes the design uses), and every harness's concurrent assertions pass in the simulator | `make formal` |
 | 600 MHz at the slow corner, whole design | worst setup slack -30.6 ps, total -37.3 ps, 280,475 cells, 52,134 um2, no latch (miss, see known issues) | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.0 ps hold (u_meas, BC) | `make pnr` |
@@ -215,7 +215,7 @@ CI
 - `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimate about 400 core-minutes and 58 minutes, still over the 40 minutes that the receiver's CI may take; the run has not been timed since.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
 - The coverage figures of the table come from a run with every top-level test. `make coverage` has not been run with the long tests left out, so a line or branch that only a long test reaches would now count as missed.
-- The five equivalence proofs of the demodulator's planted faults, each with one control, add 13.6 CPU-minutes (8.2 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
+- The five equivalence proofs of the demodulator's planted faults, each with one control, add 12.9 CPU-minutes (7.0 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
 - In that run `reg_commit` failed before simulation, because its case list still held the old convergence-off setting (a zero FLL dwell), which the model, following the specification, no longer counts as off. The case list was corrected afterwards and `reg_commit` passed alone on the release RTL; the coverage figures of that run count every other test.
 
 Verification gaps
@@ -242,7 +242,7 @@ Verification gaps
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
 - Planted fault M69 (the telemetry arbiter's first offer after reset) survives and is waived (`dv/mutants/waivers.tsv`), because the output page leaves that offer open and both orders keep its rules.
 - M72 removes the three W1C flag checks of `mbt_tlm_regs`, and its proof reads the unit for synthesis, where the checks are empty, so it shows only that the design is unchanged.
-- `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66, M70 and M72 test the checks rather than the design.
+- `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66 and M72 test the checks rather than the design.
 - The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
 - The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
 - `loads` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
