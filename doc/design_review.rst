@@ -345,3 +345,80 @@ here with the case that led to them.
      - The steering gives every write that it clamps to a limit a zero rate
        (assertion ``clamped_write_stops_a``).
      - ``make test-top``: ``seq_ramp_limit``.
+
+Telemetry demodulator
+---------------------
+
+The plan of the telemetry demodulator was reviewed in the same way before its
+RTL was written, by a reviewer who saw only the requirements and that plan,
+and the plan was changed for each finding. The reviewer also recomputed two
+budgets that hold: a 65-tap matched filter at 8 samples per symbol and
+roll-off 0.35 leaves inter-symbol interference near -42 dB, and the cubic
+Farrow error at 4 samples per symbol is near -51 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The FLL handover window has no margin. A one-zero double-integrator
+       FLL overshoots a frequency step by about 21% at damping 0.707, so a
+       carrier 0.060 Rs off peaks at 0.072 Rs, past an Rs/16 window, and a
+       carrier between two Rs/8 sweep steps is refused at both. At most
+       about 83 of 100 seeds acquire.
+     - high
+     - No handover window. The FLL is a band-edge detector whose pull-in
+       range sets the largest sweep step, and the handover waits for its
+       averaged error to fall under a threshold.
+     - ``make test-long``: ``acq_100_runs``, ``acq_20_runs`` and
+       ``acq_between_steps`` of the demodulator bench; ``make test``:
+       ``sweep_steps`` and ``sweep_between`` at the top level (the second is
+       a known failure, see the README).
+   * - A false lock at Rs/M passes the planned checks. QPSK 0.20 Rs off with
+       a fourth-power FLL settles 0.25 Rs off, where the lock detector reads
+       0.64 at 15 dB Es/N0 (a true lock at 7 dB reads 0.43), so no threshold
+       separates them.
+     - high
+     - A band-edge FLL on the matched-filter input, which has no false-lock
+       points, runs before the Costas loop starts, and its error stays
+       watched in LOCK and TRACK, where a sustained error counts as loss of
+       lock.
+     - ``make test-long``: ``false_bpsk_rs2``, ``false_bpsk_rs4``,
+       ``false_qpsk_rs4``, ``false_qpsk_rs8`` and their forced forms;
+       ``make test``: ``false_bpsk_rs2_forced`` and the carrier bench's
+       ``alarm``.
+   * - A timing filter clamped at the tracked offset walks off. With a true
+       +200 ppm offset and the whole output clamped there, the Gardner noise
+       passes in one direction only, about 4e-4 of a symbol per symbol at
+       4 dB, so the timing slips a quarter symbol in about 600 symbols.
+     - high
+     - The integrator saturates near 250 ppm with a flag at 200 ppm, and the
+       proportional path is limited only near 2,000 ppm.
+     - ``make test-long``: ``track_1m_1e6``, ``track_1k_1e6`` and
+       ``timing_pullin``; ``make test``: ``track_1m``.
+   * - An open symbol packet never closes. QPSK with N = 1,024 at 1 ksym/s
+       leaves TRACK at symbol 600 in a fade, the reservation cannot fill, the
+       event packet waits behind it, clearing ENABLE hangs the stream, a
+       re-lock hides a 3 s gap under one timestamp, and a COMMIT from BPSK to
+       QPSK overruns the reservation.
+     - high
+     - The modulation and N are latched at open. The packet closes early on
+       leaving TRACK, on ENABLE cleared and before a restart COMMIT takes
+       effect, its header is written last with the true count, and the
+       unused reservation is returned. Status and event packets have a queue
+       of their own, and the stream switches queues only at packet
+       boundaries.
+     - ``make test``: ``fade_hold``, ``enable_clear`` and ``restart_commit``
+       at the top level, the output bench; ``make formal``: the ``life`` task
+       of ``tlm_symbol_fifo``.
+   * - R = 16 with H = 0 runs the matched filter at 18.75 MSPS, which the
+       timing-step check alone accepts for 2.3 to 4.7 Msym/s, and asks for
+       1.24 billion products a second of a MAC that gives 600 million.
+     - medium
+     - COMMIT also refuses R 2^H below 38. R = 16 stays legal with H of 2 or
+       more.
+     - ``make test``: ``reg_commit`` at the top level and ``commit_checks``
+       of the control bench.

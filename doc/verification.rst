@@ -622,3 +622,72 @@ testbench the block ports that it reads by name, and it passes the
 testbench's reset to the netlist on the next falling clock edge, which the
 compiled simulation needs. The run times and the last results are in
 ``tools/README.rst``.
+
+Telemetry demodulator
+---------------------
+
+The demodulator has its own part of the model (``tlm_*.py`` in
+``dv/model/mbt_model``), written from :doc:`telemetry` and its unit pages
+and from the register map. It makes BPSK and QPSK with root-raised-cosine
+shaping, symbol-rate and carrier offsets, Doppler ramps, fades and Gaussian
+noise at a set Eb/N0, designs the loop coefficients and taps the way the
+pages do, and holds the packet formats, the commit checks and the sequencer
+rules. The demodulator bench and the top-level bench were written from the
+pages and the port lists only. The five unit benches were written together
+with their units, to check bit-exact formats that the pages state, so they
+are not independent checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bench
+     - Device under test
+     - What it checks
+   * - ``tlm_front``
+     - ``mbt_tlm_frontend``, ``mbt_tlm_decim``
+     - Chain level, frequency and group delay of a tone on the selected
+       channel against the filter responses at R 2^H = 38, R = 16 with
+       H = 2 and R = 250 with H = 6, tones of the other channels kept out,
+       and the CIC gain saturation flag.
+   * - ``tlm_sync``
+     - AGC, matched filter, band-edge detector and timing loop
+     - Matched-filter and band-edge outputs and the Farrow interpolants bit
+       for bit against ``scipy.signal.lfilter`` and the page's formulas, and
+       the timing loop pulling in 100 ppm with the AGC at its target.
+   * - ``tlm_carrier``
+     - ``mbt_tlm_carrier``, lock detector, Es/N0
+     - Every NCO write, lock metric, lock state, convergence and alarm flag
+       and Es/N0 value bit for bit against the page's formulas, with a
+       behavioural NCO closing the loop at symbol rate.
+   * - ``tlm_output``
+     - ``mbt_tlm_output``
+     - Every packet against the packet model under random TREADY, with
+       early closes of every cause, short packets with their true count and
+       drops of both kinds.
+   * - ``tlm_ctrl``
+     - registers, commit checks, sequencer, steering and sweep
+     - 221 register sets against a table of the commit rules, the
+       sequencer's transitions and exact waits, the sweep offsets, the
+       register map and the host loads.
+   * - ``tlm_demod``
+     - ``mbt_tlm_demod``
+     - From the matched-filter input with a behavioural NCO that applies the
+       loop writes across the chain delay, and the sequencer played by the
+       bench: BER against theory, acquisition, false lock at Rs/M, tracking
+       of a Doppler ramp with no slip, Es/N0 and noise alone. The
+       statistics of the targets are in ``tlm_demod_long``.
+   * - ``tlm_top``
+     - ``mbt_tlm_top``
+     - IF samples from the model through the whole block: lock at 1 Msym/s
+       for BPSK and QPSK and at 7.9 samples a symbol with zero decision
+       errors, early closes on loss of lock, ENABLE cleared and a restart
+       COMMIT, backpressure with drops, the sweep, HOLD, every register,
+       W1C races, PSLVERR, reset in mid-traffic and the first access after
+       reset. Longer runs are in ``tlm_top_long``.
+
+The symbol FIFO's order through its reservation and late header, and the
+bounded life of an open packet, are proved in ``formal/tlm_symbol_fifo.sby``
+(:doc:`tlm_output`). The demodulator's planted faults are rows of the same
+table, drawn by ``dv/mutants/draw.py`` from its own directories, each run
+against the named test of its unit's bench.
