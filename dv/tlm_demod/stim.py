@@ -41,6 +41,7 @@ CASES = {
 
     # acquisition from offsets uniform over +-Rs/16, random timing and carrier phase, 4 dB
     "acq_1_run": case("acq", FAST_BPSK, 6_500, 4.0, runs=1),
+    "acq_20_runs": case("acq", FAST_BPSK, 6_500, 4.0, runs=20),
     "acq_100_runs": case("acq", FAST_BPSK, 6_500, 4.0, runs=100),
 
     # a carrier half a sweep step from two steps, the steps a quarter of the FLL's +-Rs range
