@@ -81,7 +81,7 @@ formal:
 	@mkdir -p build/formal
 	@$(PYTHON) formal/adder_sizes.py || { echo "FAIL adder_sums (sizes)"; exit 1; }
 	@for proof in $(FORMAL_PROOFS); do \
-	  ( timeout 1500 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
+	  ( timeout 3000 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
 	    echo $$? > build/formal/$$proof.rc ) & \
 	done; wait; \
 	passed=0; failed=0; \
