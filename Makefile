@@ -44,9 +44,12 @@ synth-tlm:
 
 # Every bench is built once, side by side, and all tests share one pool of jobs.
 # The builds carry line and branch counters, so make coverage reads this run.
-# Tests marked long in a tests.list are left to make test-long.
+# Tests marked long in a tests.list are left to make test-long. Each test's
+# bound is its cycle watchdog; the wall-clock limit only guards against a hung
+# simulator, and the longest top-level tests come near an hour when the proofs
+# share the machine.
 test: test-header
-	$(PYTHON) dv/run.py --coverage $(BENCHES)
+	$(PYTHON) dv/run.py --coverage --timeout 5400 $(BENCHES)
 
 # Software register header against the register map that the top bench checks
 test-header:
