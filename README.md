@@ -8,6 +8,14 @@ measures the power of channel 0 and the amplitude and phase of channels 1 to 3
 against it. Channel 0 carries the copolar or monopulse-sum signal, and
 channels 1 to 3 any signal coherent with it.
 
+This is release 1.0 of the beacon receiver (tag `v1.0`). It holds every unit
+of the receiver at the top level `mbt_top`, and it was synthesized, laid out
+unit by unit, proved equal to its RTL after layout and run at gate level on
+the release commit, as the measured results below say. The repository also
+holds a second block on the same chip and clock, the BPSK/QPSK telemetry
+demodulator `mbt_tlm_top`, described in its own section below. The
+demodulator is not part of release 1.0.
+
 ```
                  4 x 14 bit @ 600 MSPS
                         |
@@ -102,31 +110,34 @@ are in `doc/interface.rst`.
 
 ## Measured results
 
-Figures from the CI run of commit 645ed74, the commit that was synthesized,
-laid out and run at gate level, unless a row says otherwise.
+Figures of release 1.0: the unit benches, `make test-long`, synthesis,
+layout, the equivalence checks and the gate-level run were all run on the RTL
+of the release commit 9d36f20 (tag `v1.0`), unless a row says otherwise.
+Coverage and proofs come from a trial of `.ci/run` on a fresh clone of this
+landing (commit e1c27a6), whose receiver RTL builds the same netlist as the
+release commit.
 
 | Target | Measured | Make target |
 |---|---|---|
-| NCO spurs at least 110 dBc below a full-scale tone | worst -123.4 dBc over the phase-word searches at fs/3, fs/5, fs/8 and fs/12 (sine and cosine), typical word -132.4 dBc, worst word through the CIC -117.4 dBc | `make test-frontend` |
+| NCO spurs at least 110 dBc below a full-scale tone | worst -123.4 dBc over the phase-word searches at fs/3, fs/5, fs/8 and fs/12 (sine and cosine), typical word -132.4 dBc, worst word through the CIC -115.8 dBc | `make test-frontend` |
 | Channel-0 power within 0.02 dB of the model over 60 dB | worst 0.0016 dB from -5 to -65 dBFS | `make test-meas` |
 | Channel 35 dB below channel 0 within 0.05 dB and 0.3° | worst 0.0078 dB and 0.028° | `make test-meas` |
 | RMS phase error within 10% of the square root of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz, 200,000 loop samples | RMS ratio at 5 kSPS, second order 0.982, 1.045, 1.051, 1.018; third order 1.000, 0.992, 1.032, 0.974 (35, 40, 50, 60 dB-Hz). At 1 MSPS 200,000 samples cannot decide it (see known issues) | `make test-track` |
-| Same, over longer runs (an earlier commit, not rerun after the timing changes) | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047 (35 dB-Hz), 1.075 (40 dB-Hz), 50 and 60 dB-Hz not run | `make test-long` |
+| Same, over longer runs | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047, 1.075, 0.962, 0.952 (35, 40, 50, 60 dB-Hz). The 200,000,000-sample runs were not run (see known issues) | `make test-long` |
 | Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | no cycle slip, written rate within 0.03% and 0.08% | `make test-track` |
-| 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step, line test on: 100 of 100; 1 MSPS, 8 spectra per step, line test on: 100 of 100 (one run, `acq_long`) | `make test-acq`, `make test-long` |
+| 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step, line test on: 100 of 100; 1 MSPS, 8 spectra per step, line test on: 100 of 100 | `make test-acq`, `make test-long` |
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 90% of lines and branches in every unit | every unit 95.9% of lines and 96.4% of branches or more; whole design 99.2% of lines and 98.1% of branches | `make coverage` |
+| 90% of lines and branches in every unit | every unit of both blocks 95.9% of lines and 96.7% of branches or more; both blocks together 99.3% of lines and 98.4% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
-| Planted faults killed or proved equivalent | 31 faults of eight units in CI: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
-| Planted faults of the telemetry demodulator killed or proved equivalent | 30 faults of five units in CI: 24 killed, M50, M52, M59, M61 and M72 proved equivalent in the same run, M69 waived with its reason; 9.9 CPU-minutes in the faulty copies with the compiler cache empty of them, 27.8 for the whole run with the proofs and the benches' builds | `run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl`, the demodulator's part of `make mutants` |
-| Proofs | five proofs pass (the joined FIFO-and-stream proof to depth 18, and the adders and carry-save trees at all 32 sizes the design uses), and every harness's concurrent assertions pass in the simulator | `make formal` |
-| 600 MHz at the slow corner, whole design | worst setup slack -30.6 ps, total -37.3 ps, 280,475 cells, 52,134 um2, no latch (miss, see known issues) | `make synth` |
-| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.0 ps hold (u_meas, BC) | `make pnr` |
+| Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent, M30 waived with its reason (the CI run of the previous landing; the rows were not rerun on this landing's tree before it was submitted) | `make mutants` |
+| Proofs | in the trial run, five of the six proofs pass (the adders and carry-save trees at all 32 sizes the design uses, the record FIFO, the stream transmitter, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator; the joined FIFO-and-stream proof was stopped by its time limit at depth 16 of 18 on the loaded machine (it passed to depth 18 in the previous landing's CI, see known issues) | `make formal` |
+| 600 MHz at the slow corner, whole design | worst setup slack +26.4 ps, total negative slack 0, 280,068 cells, 52,198 um2, no latch; 7 endpoints under 40 ps | `make synth` |
+| 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.7 ps hold (u_output, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
-| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock over 8.17 million clocks with every check of the top bench and the model (NCO in lock within 10.3 Hz of the carrier, mean +5.4 Hz against 23.3 Hz), about 88 minutes | `make gl` |
+| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock over 8.17 million clocks with every check of the top bench and the model (NCO in lock within 10.3 Hz of the carrier, mean +5.4 Hz against 23.3 Hz), about 3 hours on the loaded machine | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -151,6 +162,117 @@ rate, divided by 600 MHz and rounded up.
 The FFT takes 10,287 clocks a transform, under 2% of the 1,024 samples it
 needs at 1 MSPS, so one butterfly and one complex multiplier are enough.
 
+## Telemetry demodulator
+
+`mbt_tlm_top` demodulates one suppressed-carrier BPSK or Gray-coded QPSK
+telemetry signal, 1 ksym/s to 1 Msym/s, from the IF channel that the host
+selects. It runs on the receiver's 600 MHz clock and takes the same four ADC
+words, with its own APB4 registers, its own AXI4-Stream and its own PPS
+input. The carrier is recovered by a Costas loop assisted by a band-edge FLL,
+both steering the block's own 48-bit NCO, and the symbol timing by a Gardner
+detector steering a cubic Farrow interpolator. Soft decisions leave in
+timestamped packets. The design is in `doc/telemetry.rst` and the unit pages
+it links, and its ports and registers are in the last section of
+`doc/interface.rst`, with the C header `include/mbt_tlm_regs.h`.
+
+```
+ ADC words --> channel select --> mixer <-- NCO <-- steering <-- host / sweep / loops
+                                    |
+                       2 CIC lanes, comb, compensating FIR, 0 to 6 halfbands
+                                    |  fs_mf = 600 MHz / (2 R 2^H), 4 to 8 samples a symbol
+                          AGC gain (one for I and Q)
+                         /          |
+         band-edge filters    matched filter --> AGC detector
+                |                   |
+               FLL           Farrow, Gardner, timing loop
+                |                   | on-time interpolants
+                +----> carrier <----+--> CORDIC, Costas loop, lock, Es/N0
+                       loops        |
+                                    v
+                 soft decisions, symbol packets, status and event packets
+                 two FIFOs --> AXI4-Stream            PPS --> timestamps
+ APB4 <--> registers, COMMIT checks, sequencer (IDLE, PULL_IN, SWEEP, LOCK, TRACK, HOLD)
+```
+
+### Features
+
+- Channel select, the receiver's NCO (frequency, rate and phase words,
+  tracking limits) and 22-bit sine, one complex mixer, two five-stage CIC
+  lanes with R from 16 to 1,000, and the receiver's comb, compensating FIR and
+  halfband engine set to two lanes by parameters whose defaults leave the
+  receiver as it was (its synthesis gives the same cells, area and slack).
+- Log-domain AGC with one gain for I and Q, levelling the matched-filter
+  output power, and a 65-tap symmetric matched filter with host-written taps
+  on one time-shared MAC.
+- Two band-edge filters with complex host-written taps on their own MAC,
+  every fourth sample, whose averaged power difference drives a one-zero
+  double-integrator FLL. Its error stays watched in LOCK and TRACK, so a
+  false lock at Rs/M ends in PULL_IN.
+- Modulo-1 timing NCO with mu from a host-written reciprocal, cubic Lagrange
+  Farrow interpolator, Gardner detector, and a PI loop whose integrator stops
+  near 250 ppm with a flag at 200 ppm while the proportional path is limited
+  only near 2,000 ppm.
+- CORDIC on each on-time interpolant, Costas error modulo 2 pi / M (QPSK
+  settles at odd multiples of 45 degrees), a second- or third-order loop with
+  host-written bilinear coefficients, handover from the FLL, and NCO writes of
+  frequency and rate, on one update engine built from the receiver's loop
+  filters.
+- Lock detector on the running mean of cos(M phi) with thresholds and
+  dwells, M2M4 Es/N0 per block in dB, and the symbol-rate offset report.
+- 8-bit soft decisions in symbol packets whose modulation and length are
+  latched at open, which close early on leaving TRACK, on ENABLE cleared and
+  before a restart COMMIT, with the header written last holding the true
+  count and the unused reservation returned. Status and event packets have a
+  FIFO of their own, the transmitter switches queues only between packets,
+  drops are whole and counted, and every packet carries a PPS timestamp.
+- APB4 register file with shadowed configuration and a COMMIT that checks 17
+  rules, among them a nominal timing step inside 0.25 to 0.5, R 2^H of at
+  least 38 and upper bounds on every loop coefficient, and a sequencer with a
+  counter on every wait and one NCO owner per state, including a centre-out
+  sweep of add-mode writes.
+
+### Measured results
+
+Figures of the demodulator's own targets. The CI figures are from the short
+runs of `make test`. The long runs named in the table were run from the
+demodulator bench on the RTL before the last timing fixes of the symbol-sync
+units, which leave every output of those units bit for bit the same at their
+own bench; the known issues list the long runs that were not run.
+
+| Target | Measured | Make target |
+|---|---|---|
+| Implementation loss at most 0.5 dB at BER 1e-3, roll-off 0.35, 100 ppm symbol-rate offset, carrier Rs/32 off at the start | BPSK 0.12 dB (95% interval -0.02 to 0.26 dB) over 128,576 bits; QPSK 0.34 dB (0.21 to 0.47 dB) over 125,440 bits; both at Eb/N0 = 6.79 dB with no cycle or symbol slip. The CI run of QPSK over 12,096 bits gives 0.48 dB (0.06 to 0.89 dB) | `make test-long` (`ber_bpsk_1e3_150k`, `ber_qpsk_1e3_75k`), `make test-tlm_demod` |
+| Same at BER 1e-5 | not run (see known issues) | `make test-long` |
+| From up to Rs/16 off and a random symbol phase at Eb/N0 = 4 dB, lock within 5,000 symbols in 95 of 100 seeds | miss: 10 of 20 seeds (`acq_20_runs`); a carrier exactly between two sweep steps does not reach TRACK (`acq_between_steps`); the 100-seed run was not run | `make test-long` |
+| No lock at a wrong frequency with the carrier Rs/M or Rs/2M off | BPSK Rs/2 and Rs/4, QPSK Rs/4 and Rs/8, from the prediction and forced into LOCK there: every run ends at the true carrier (within 0.022 Rs) or out of TRACK | `make test-long`, `make test-tlm_demod` (`false_bpsk_rs2_forced`) |
+| 200 ppm and a 5 kHz/s ramp at Eb/N0 = 4 dB with no cycle or symbol slip | no slip in the CI run at 1 Msym/s (TRACK after 3,053 symbols, BER at theory); the 10^6-symbol runs were not run | `make test-tlm_demod` (`track_1m`) |
+| Pull-in from half a symbol of timing error | within 0.05 symbol after 1,344 symbols | `make test-long` (`timing_pullin`) |
+| Es/N0 estimate within 0.5 dB from 3 to 15 dB | carrier bench, per block: 3 dB within 0.14 dB, 8 dB within 0.28 dB, 15 dB within 0.11 dB; demodulator bench at 9 dB: mean 8.84 dB, worst block 0.23 dB | `make test-tlm_carrier`, `make test-tlm_demod` |
+| Noise alone: no TRACK | none over 3,968 symbols; the 10^6-symbol run was not run | `make test-tlm_demod` |
+| Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` |
+| 600 MHz at the slow corner | miss: worst setup slack -24.6 ps, total -42.4 ps, 227,385 cells, 41,185 um2, no latch; the run before the last fixes met with +14.0 ps (see known issues) | `make synth-tlm` |
+| Planted faults | 30 faults of five units: 24 killed, M50, M52, M59, M61 and M72 proved equivalent, M69 waived with its reason | `make mutants` |
+| Symbol FIFO: nothing lost or repeated through the reservation and the late header, bounded open packet | both proved unbounded at depth 8 and N of at most 9 | `make formal` |
+
+### MAC count
+
+At R = 16 the CIC gives 37.5 MS/s per lane, the worst rate of every front-end
+engine, since R 2^H of at least 38 bounds only the matched filter. The
+matched filter's worst rate is 600 MHz / 76 = 7.9 MS/s.
+
+| Engine | Multiplies per output | Worst outputs | Derived | Built |
+|---|---|---|---|---|
+| Mixer | 2 per sample | 600 MS/s | 2.0, so 2 | 2 |
+| CIC gain | 1 | 75 MS/s (2 lanes) | 0.125, so 1 | 1 |
+| Compensating FIR (folded) | 10 | 37.5 MS/s (2 lanes) | 0.63, so 1 | 1 |
+| Halfband 1 | 6 | 18.75 MS/s | 0.19, so 1 | 1 |
+| Halfbands 2 to 6 | 6 | 18.2 MS/s | 0.18, so 1 | 1 |
+| Matched filter (33 symmetric pairs a lane) | 66 | 7.9 MS/s | 0.87, so 1 | 1 |
+| Band-edge filters (4 real sums of 33 taps) | 132 | 7.9 MS/s / 4 | 0.43, so 1 | 1 |
+| AGC gain | 1 a lane | 7.9 MS/s | 0.03, so 1 | 1, for I and then Q |
+| Farrow interpolator (Horner) | 3 a lane | 2 MS/s (two interpolants a symbol) | 0.02, so 1 | 1 a lane, used three times |
+
+
 ## Running it
 
 The test command, which CI runs (`.ci/run`), is
@@ -159,19 +281,20 @@ The test command, which CI runs (`.ci/run`), is
 make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the whole design, with the
-waivers in `rtl/lint/waivers.vlt`. `make test` builds every bench in `dv/`
+`make lint` runs Verilator `-Wall` and slang on both top levels, `mbt_top`
+(`rtl/mbt.f`) and `mbt_tlm_top` (`rtl/tlm.f`), with the waivers in
+`rtl/lint/waivers.vlt` and `rtl/lint/tlm_waivers.vlt`. `make test` builds every bench in `dv/`
 once, with line and branch counters, and runs their tests in one pool, except
 the top-level tests marked `long` in `dv/top/tests.list`; `make test-<bench>`
 runs one bench the same way. Each long test has its checks made in CI by a
 unit bench or a shorter top-level test, as `doc/verification.rst` gives.
-`make elab` checks the whole design for latches, combinational loops and
+`make elab` checks both top levels for latches, combinational loops and
 undriven or multiply driven nets. `make coverage` reports the line and
 branch coverage of the RTL per unit and for the whole design, and the cover
 points of the verification plan, from the run of `make test` on the same
 commit (or runs the tests itself).
 `make formal` checks that the adder proofs list every adder and carry-save
-tree size that the design uses, runs the five proofs of `formal/` and then
+tree size that the design uses, runs the six proofs of `formal/` and then
 every proof harness's concurrent assertions in the simulator. `make mutants`
 runs the planted-fault table (`dv/mutants/mutants.tsv`, which holds
 deliberate test bugs applied to copies) with the equivalence proofs of the
@@ -179,9 +302,12 @@ survivors, and `make mutants-assert` (outside CI) runs the deliberate faults
 of `dv/mutants/assertion_faults.tsv`, each of which must fire its named
 assertion in the halfband engine.
 
-`make test-long`, `make synth`, `make pnr`, `make equiv` and `make gl` run
-outside CI. `make test-long` runs the statistical benches `track_long` and
-`acq_long` and the top-level tests marked `long`, and every release runs it.
+`make test-long`, `make synth`, `make synth-tlm`, `make pnr`, `make equiv`
+and `make gl` run outside CI. `make test-long` runs the statistical benches
+`track_long` and `acq_long`, the receiver's top-level tests marked `long`, the
+demodulator's long runs (`tlm_demod_long`, hours each) and its long top-level
+tests (`tlm_top_long`), and every release runs it. `make synth-tlm`
+synthesizes the demodulator alone with the same script and constraints.
 `make gl` runs the reset check from unknown register values in the
 simulator's four-state mode, then `main_lock_centre` on the synthesized
 netlist in its compiled two-state mode. The Python model needs NumPy and SciPy at the versions pinned in
@@ -194,36 +320,32 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 `tests.list`, run but not failing CI), a coverage shortfall listed in
 `dv/coverage_known.tsv`, or a weakness, with its reason.
 
-Timing and layout
+Beacon receiver: timing and layout
 
-- `make synth` on commit bdcfd72 meets 600 MHz with 26.4 ps to spare, but 7 register endpoints stay under the 40 ps margin, in paths that have not changed since commit 645ed74, where they were over 40 ps: the COMMIT check of the register file (APB address to `rd_q` and `mantissa_lead_q`, worst 26.4 ps) and the lower add of the measurement integrate-and-dump from the AGC output (worst 31.1 ps). The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
-- Layout, the equivalence check and the gate-level run have not been repeated since the AGC update, the compensating FIR pair sums and the measurement squarer gained their pipeline stages, so the layout and gate-level figures belong to commit 645ed74.
+- `make synth` of the release commit meets 600 MHz with 26.4 ps to spare, but 7 register endpoints stay under the 40 ps margin, on paths that did not change and were over 40 ps in the run before: the COMMIT check of the register file (APB address to `rd_q` and `mantissa_lead_q`, worst 26.4 ps) and the lower add of the measurement integrate-and-dump from the AGC output (worst 31.1 ps). The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
 - Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
-- Smallest layout margins (`make pnr`, commit 645ed74): setup 9.9 ps (u_cn0, WC) and 14.6 ps (u_agc, WC), hold 3.0 ps (u_meas, BC) and 3.7 ps (u_output, BC).
+- Smallest layout margins (`make pnr`, release commit): setup 9.9 ps (u_cn0, WC) and 96.0 ps (u_holdover, WC), hold 3.7 ps (u_output, BC) and 5.1 ps (u_holdover, BC).
 - Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
-- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a second, so `make gl` took about 88 minutes, over the hour it was meant to stay under.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a CPU second, so `make gl` took about 3 hours of wall time (2 hours 20 minutes of CPU) on the release commit while the layouts and the long runs shared the machine, far over the hour it was meant to stay under.
 
-Tests kept as known failures
+Beacon receiver: tests kept as known failures
 
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
-- `loads_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `loads` commits the limits first and passes.
 
 CI
 
-- `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimate about 400 core-minutes and 58 minutes, still over the 40 minutes that the receiver's CI may take; the run has not been timed since.
+- A trial of `.ci/run` on a fresh clone of this landing (commit e1c27a6, with an empty HOME) ran while the gate-level run, the long runs and other simulations shared the 8 cores at a load of 10 to 39. Lint, elab and every test but one passed (239 passed, 9 known failures), and coverage met every unit and cover point. `seq_reacquire` ran past the 3,600 s wall-clock guard on the loaded machine and was stopped, so coverage failed on that count; the guard is now 5,400 s. `record_stream`, the joined FIFO-and-stream proof (326 s on an idle machine), reached depth 16 of 18 in its 1,500 s and was stopped, so formal failed; the limit is now 3,000 s. The planted-fault run of the trial had not finished when this landing was submitted, and the whole run has not been timed on an idle machine. The test phase alone took 96 minutes on the loaded machine.
+- Before this landing, `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimated about 400 core-minutes and 58 minutes for the receiver alone.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
-- The coverage figures of the table come from a run with every top-level test. `make coverage` has not been run with the long tests left out, so a line or branch that only a long test reaches would now count as missed.
-- The five equivalence proofs of the demodulator's planted faults, each with one control, add 12.9 CPU-minutes (7.0 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
-- In that run `reg_commit` failed before simulation, because its case list still held the old convergence-off setting (a zero FLL dwell), which the model, following the specification, no longer counts as off. The case list was corrected afterwards and `reg_commit` passed alone on the release RTL; the coverage figures of that run count every other test.
 
-Verification gaps
+Beacon receiver: verification gaps
 
+- The 1 MSPS tracking runs of 200,000,000 loop samples (`pn_1m_*_200000000` of `make test-long`) and the eight top-level tests marked `long` were not run on the release commit: each 200,000,000-sample run takes 5 to 10 hours on the shared machine, and the long top-level tests take about 174 core-minutes, more than the release run had left. The 40,000,000-sample runs at all four C/N0 levels were run and meet the bound.
 - Planted fault M30 (the reset value of the acquisition cancel) survives every test and is waived on an argument from the code (`dv/mutants/waivers.tsv`), because an equivalence proof over the sequencer and the acquisition unit together did not close.
 - M25 and M26 are caught by the sequencer's own VERIFY-bound assertion in `seq_verify_bound` before the test reaches its own count of the VERIFY visit, so the test's check alone has not been shown to catch them.
 - The sequencer and steering assertions (`new_line_not_held_a`, `pll_exit_counts_a`, `clamped_write_stops_a`) run in simulation only, because the proofs leave out the RTL's own assertions.
-- `make test-long` has not rerun the tracking runs (`track_long`) since the timing changes in the loop filter, the coherent sum and the multipliers, so its figures in the table come from an earlier commit; `make test-track` passes on the changed RTL, and `acq_long` was rerun with the line test on.
 - `stat40` and `stat40_1m` replay only their first seed bit for bit against the model; the other 99 seeds check the hit count.
 - `hump_edge` finds the beacon on its suite seed and on 11 of 12 other seeds tried outside the suite; on seed 2 an eligible hump edge beats the beacon in its verification spectra twice, with the model agreeing, because verification takes the largest eligible window in band.
 - The line test's exact threshold edge is checked at the candidate pass only (`line_equal`, `line_above`); the verification pass is covered by the replayed seeds.
@@ -240,15 +362,8 @@ Verification gaps
 - The joined FIFO-and-stream proof is bounded to depth 18; the unbounded argument rests on the two separate proofs.
 - The sequencer proof covers settings up to 2; in the simulator the harness reaches watched cycles of at most 13 loop samples and none of its cover points at setting 3.
 - The M40 equivalence proof leaves out the unit's own `read_is_granted_a`, which the FIFO's behaviour makes unreachable (argued from the code).
-- Planted fault M69 (the telemetry arbiter's first offer after reset) survives and is waived (`dv/mutants/waivers.tsv`), because the output page leaves that offer open and both orders keep its rules.
-- M72 removes the three W1C flag checks of `mbt_tlm_regs`, and its proof reads the unit for synthesis, where the checks are empty, so it shows only that the design is unchanged.
-- `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66 and M72 test the checks rather than the design.
-- The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
-- The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
-- `loads` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
-- `gardner_exact` sends interpolants 8 clocks apart, closer than the timing unit does, and the detector inside the timing unit is checked only through the closed-loop tests.
 
-Design
+Beacon receiver: design
 
 - The line test cannot see a line whose neighbour M + GAP + 1 to M + GAP + G bins away is within a factor `LINE_RATIO` in power, excluded and held lines included, and at 1 MSPS with the recommended settings a hump-edge window still passes it with a probability of up to 0.22; the acquisition page states both.
 - A seed tick late in its interval leaves chain samples mixed under the acquisition's NCO in the next interval, which still counts; no case was found where this changes a loss or recovery count.
@@ -260,3 +375,46 @@ Design
 - A host write of SECONDS can make time go backwards; this is the one exception to monotonic timestamps.
 - `mbt_acq.sv` (664 lines of logic), `mbt_holdover_tracker.sv` (631) and `mbt_cn0_est.sv` (601) are at or over the split point.
 - The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are 60% of the chain's area.
+
+Telemetry demodulator: timing
+
+- `make synth-tlm` misses 600 MHz by -24.6 ps (total -42.4 ps) on the output packer's write address and the band-edge detector's block flag, paths that had 237 ps and 156 ps in the run before with the same RTL in those units. Three rounds of fixes were made (from -108.4 ps and 39 failing endpoints), and the best run, on commit 99e2b76, met the clock with 14.0 ps to spare. Unchanged paths moved by 150 to 260 ps between runs, so the margin is not settled by any one run.
+- The demodulator has not been laid out, proved equal to its netlist or run at gate level.
+- Three places exceed the 24-bit adder rule and pass synthesis: the timing unit's 44-bit negation in front of its slip adder, the band-edge detector's 48-bit error shift and the AGC's 48-bit input to the shared log2.
+
+Telemetry demodulator: tests kept as known failures
+
+- `loads_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `loads` commits the limits first and passes.
+- `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
+- `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
+- `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The exponent of the band-edge slope differs between the control and the carrier pages and the slope itself is in doubt.
+- `restart_commit_settled` and `sweep_centre` (`make test-long`, `tlm_top_long`): successive PULL_IN visits leave the NCO further from the carrier (-64 Hz, then -172, -270 and -1,866 Hz), and the reported NCO rate does not match the change of its frequency; the cause has not been found.
+- `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
+- `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks; the cause has not been traced, and the FLL bound above is one suspect.
+- `acq_between_steps` (`make test-long`, `tlm_demod_long`): a carrier exactly between two sweep steps never reaches TRACK, so the review finding on the FLL's pull-in range and the sweep step is not closed at the demodulator bench.
+
+Telemetry demodulator: verification gaps
+
+- The statistics of the demodulator's targets over long runs (BER 1e-5, the 100-seed acquisition statistic, the false-lock runs, 10^6 symbols of 200 ppm and 5 kHz/s tracking at 1 ksym/s and 1 Msym/s, and 10^6 symbols of noise) are in `make test-long` (`tlm_demod_long`) but were not run: the demodulator bench runs about 64 symbols a second, so each 10^6-symbol run takes 4 to 8 hours. The figures in the table come from the CI runs and the long runs that the table names.
+- The top bench checks soft values against a tap on the demodulator wrapper's output, not against an independent demodulator model; the signal path is checked through the decisions and the symbol latency only. Because of the FLL bound above, the FLL and the band-edge alarm are hardly exercised at the top level, carrier offsets there stay at 500 Hz or less, and the third-order Costas loop is not run there.
+- The demodulator's own cover points are named `*_c`, not `cp_*`, so `make coverage` does not count them; `restart_waited_c` and `both_pending_c` are never hit.
+- The unit benches of the front end, symbol sync, carrier, output and control were written together with their units; `tlm_demod` and `tlm_top` are the independent checks.
+- The symbol FIFO proofs run at depth 8 and N of at most 9; the life proof assumes the FIFO grants a write within two clocks, which holds for the FIFO alone.
+- The slip detector works on windows of 1,024 symbols with a half-symbol threshold, so a slip split over two windows can be missed; no test covers it.
+- Planted fault M69 (the telemetry arbiter's first offer after reset) survives and is waived (`dv/mutants/waivers.tsv`), because the output page leaves that offer open and both orders keep its rules.
+- M72 removes the three W1C flag checks of `mbt_tlm_regs`, and its proof reads the unit for synthesis, where the checks are empty, so it shows only that the design is unchanged.
+- `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66 and M72 test the checks rather than the design.
+- The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
+- The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
+- `loads` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
+- `gardner_exact` sends interpolants 8 clocks apart, closer than the timing unit does, and the detector inside the timing unit is checked only through the closed-loop tests.
+- The five equivalence proofs of the demodulator's planted faults, each with one control, add 12.9 CPU-minutes (7.0 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
+
+Telemetry demodulator: design
+
+- The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
+- The carrier loop's integrators are not limited to the NCO's tracking limits; a clamp hit reloads the loop state instead, so one update can wind up.
+- The COMMIT rules bound each loop coefficient on its own, which is necessary but not sufficient for stability.
+- The matched-filter and band-edge taps are held three times (shadow, pending and active sets), about 5,300 flops.
+- The output unit needs its symbols at least 16 clocks apart (asserted); the matched-filter spacing of at least 76 clocks always gives that.
+- The register file repeats the receiver's APB transfer control (about 30 lines) rather than sharing a module with it.
