@@ -102,10 +102,12 @@ class Run:
         loop = lb.Loopback(cfg["clocks_per_sample"], cfg["delay"], cfg.get("carrier_freq", 0),
                            cfg.get("carrier_rate", 0), cfg.get("carrier_phase", 0), cfg.get("nco_freq", 0),
                            cfg.get("nco_rate", 0))
+        # host writes come ahead of their sample's phase, the others after it
         writes = {}
+        host = {}
         for row in self.writes:
-            writes.setdefault(int(row[0]), []).append(
-                lb.Write(int(row[3]), row[4] == "1", row[5] == "1", int(row[6]), int(row[7])))
+            write = lb.Write(int(row[3]), row[4] == "1", row[5] == "1", int(row[6]), int(row[7]))
+            (host if row[2] == "host" else writes).setdefault(int(row[0]), []).append(write)
         events = {}
         for sample, kind, value in self.events:
             events.setdefault(sample, []).append((kind, value))
@@ -123,6 +125,8 @@ class Run:
                     loop.carrier_rate = value
                 elif kind == "carrier_phase":
                     loop.carrier_phase = (loop.carrier_phase + value) & lb.MASK
+            for write in host.get(index, ()):
+                loop.write(write)
             if index in logged:
                 row = logged[index]
                 self.carrier_at[index] = loop.carrier_freq

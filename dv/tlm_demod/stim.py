@@ -21,10 +21,12 @@ DOPPLER = 5000.0  # Hz/s
 FORCE_AFTER = 1500  # symbols
 
 # Links: 1 Msym/s at R = 38 (7.89 samples a symbol) and R = 47 (6.38), and 1 ksym/s at
-# R = 587, H = 6 (7.99) with the bench clock compressed to 128 clocks a sample.
+# R = 587, H = 6 (7.99). At 1 ksym/s the bench runs 1,000 clocks a sample instead of 75,136,
+# and the ramp keeps its value per symbol squared (5e-3 Rs a symbol), which then just fits the
+# 32-bit rate word.
 FAST_BPSK = dict(modulation=ts.BPSK, ratio=38)
 FAST_QPSK = dict(modulation=ts.QPSK, ratio=47)
-SLOW = dict(symbol_rate=1e3, ratio=587, halfbands=6, clocks=128)
+SLOW = dict(symbol_rate=1e3, ratio=587, halfbands=6, clocks=1000)
 
 
 def case(kind, link, symbols, ebn0=None, esn0=None, **extra):
@@ -62,7 +64,7 @@ CASES = {
     # the runs measure tracking alone; the host predicts the ramp at 1 ksym/s only
     "track_1m": case("track", FAST_QPSK, 8_000, 4.0, ppm=200, doppler=DOPPLER, forced=True),
     "track_1m_1e6": case("track", FAST_QPSK, 1_000_000, 4.0, ppm=200, doppler=DOPPLER, forced=True),
-    "track_1k_40k": case("track", dict(SLOW, modulation=ts.QPSK), 40_000, 4.0, ppm=200, doppler=DOPPLER,
+    "track_1k_10k": case("track", dict(SLOW, modulation=ts.QPSK), 10_000, 4.0, ppm=200, doppler=DOPPLER,
                          predicted=True, forced=True),
     "track_1k_1e6": case("track", dict(SLOW, modulation=ts.QPSK), 1_000_000, 4.0, ppm=200,
                          doppler=DOPPLER, predicted=True, forced=True),
@@ -117,6 +119,8 @@ def build(test, seed, out):
     nominal = int(round(NOMINAL * 2.0**64))
     doppler = spec.get("doppler", 0.0)
     carrier_rate = tc.scaled_rate(link, doppler) if doppler else 0
+    if abs(carrier_rate) >= 1 << 31:
+        raise SystemExit(f"{test}: ramp of {carrier_rate} outside the rate word")
     runs = spec.get("runs", 1)
     events = []
     segments = []

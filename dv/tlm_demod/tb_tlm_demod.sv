@@ -489,11 +489,12 @@ module tb_tlm_demod;
     if (running) begin
       cycle++;
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
-      sequencer_clock();
+      // Host writes land ahead of the sample's phase, sweep and loop writes after it
       if (slot == 0) begin
         apply_events();
         drive_sample();
       end else sample.valid = 1'b0;
+      sequencer_clock();
       slot++;
       if (slot == gap) begin
         advance_nco();

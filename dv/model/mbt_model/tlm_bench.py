@@ -167,6 +167,9 @@ class Bench:
                     self.loop.carrier_rate = value
                 elif kind == "carrier_phase":
                     self.loop.carrier_phase = (self.loop.carrier_phase + value) & lb.MASK
+            phase = self.loop.phase()
+            if phase_every and index % phase_every == 0:
+                self.logs["phase"].write(f"{index} {phase} {self.loop.nco_freq} {self.loop.nco_rate}\n")
             self.sequencer(index)
             ctrl = dict(CONTROL[self.state], **self.pulses)
             if self.state == PULL_IN and self.run_only:
@@ -176,9 +179,6 @@ class Bench:
             if ctrl.get("clear") or ctrl.get("load") or ctrl.get("handover"):
                 self.locked = self.locked and not ctrl.get("clear")
 
-            phase = self.loop.phase()
-            if phase_every and index % phase_every == 0:
-                self.logs["phase"].write(f"{index} {phase} {self.loop.nco_freq} {self.loop.nco_rate}\n")
             rotation = complex(re, im) * complex(*_unit(phase))
             x_re, x_im = _quantize(rotation.real), _quantize(rotation.imag)
 
