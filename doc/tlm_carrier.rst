@@ -396,7 +396,8 @@ the count reaches ``max(lock_dwell, 1)``. In lock, an unlock count counts
 consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
 the detector unlocks when the count reaches ``max(unlock_dwell, 1)``. Both
 counts clear on every change of state and on the clears of L, and they stop at
-65,535. The thresholds are Q1.15 two's complement and the unlock threshold
+65,535. ``ctrl.clear`` also puts the detector out of lock, so a restart never
+starts in lock. The thresholds are Q1.15 two's complement and the unlock threshold
 must lie below the lock threshold. ``status.carrier_locked`` is the state.
 
 The per-symbol phase noise sets the metric, not the loop's phase error. For
