@@ -245,9 +245,9 @@ own bench; the known issues list the long runs that were not run.
 | Same at BER 1e-5 | not run (see known issues) | `make test-long` |
 | From up to Rs/16 off and a random symbol phase at Eb/N0 = 4 dB, lock within 5,000 symbols in 95 of 100 seeds | miss: 10 of 20 seeds (`acq_20_runs`); a carrier exactly between two sweep steps does not reach TRACK (`acq_between_steps`); the 100-seed run was not run | `make test-long` |
 | No lock at a wrong frequency with the carrier Rs/M or Rs/2M off | BPSK Rs/2 and Rs/4, QPSK Rs/4 and Rs/8, from the prediction and forced into LOCK there: every run ends at the true carrier (within 0.022 Rs) or out of TRACK | `make test-long`, `make test-tlm_demod` (`false_bpsk_rs2_forced`) |
-| 200 ppm and a 5 kHz/s ramp at Eb/N0 = 4 dB with no cycle or symbol slip | no slip in the CI run at 1 Msym/s (TRACK after 3,053 symbols, BER at theory); the 10^6-symbol runs were not run | `make test-tlm_demod` (`track_1m`) |
+| 200 ppm and a 5 kHz/s ramp at Eb/N0 = 4 dB with no cycle or symbol slip | no slip at 1 Msym/s in the CI run (BER at theory) and at 1 ksym/s over 10,000 symbols; both start the Costas loop on the carrier, and the 10^6-symbol runs were not run | `make test-tlm_demod` (`track_1m`), `make test-long` (`track_1k_10k`) |
 | Pull-in from half a symbol of timing error | within 0.05 symbol after 1,344 symbols | `make test-long` (`timing_pullin`) |
-| Es/N0 estimate within 0.5 dB from 3 to 15 dB | carrier bench, per block: 3 dB within 0.14 dB, 8 dB within 0.28 dB, 15 dB within 0.11 dB; demodulator bench at 9 dB: mean 8.84 dB, worst block 0.23 dB | `make test-tlm_carrier`, `make test-tlm_demod` |
+| Es/N0 estimate within 0.5 dB from 3 to 15 dB | demodulator bench, mean error -0.35, -0.20, -0.25, +0.03 and -0.28 dB at 3, 6, 9, 12 and 15 dB, worst single block 0.70 dB at 3 dB; carrier bench per block within 0.28 dB at 3, 8 and 15 dB | `make test-long` (`esn0_3` to `esn0_15`), `make test-tlm_carrier` |
 | Noise alone: no TRACK | none over 3,968 symbols; the 10^6-symbol run was not run | `make test-tlm_demod` |
 | Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` |
 | 600 MHz at the slow corner | miss: worst setup slack -24.6 ps, total -42.4 ps, 227,385 cells, 41,185 um2, no latch; the run before the last fixes met with +14.0 ps (see known issues) | `make synth-tlm` |
@@ -387,11 +387,11 @@ Telemetry demodulator: tests kept as known failures
 - `loads_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `loads` commits the limits first and passes.
 - `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
-- `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The exponent of the band-edge slope differs between the control and the carrier pages and the slope itself is in doubt.
+- `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
 - `restart_commit_settled` and `sweep_centre` (`make test-long`, `tlm_top_long`): successive PULL_IN visits leave the NCO further from the carrier (-64 Hz, then -172, -270 and -1,866 Hz), and the reported NCO rate does not match the change of its frequency; the cause has not been found.
 - `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
-- `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks; the cause has not been traced, and the FLL bound above is one suspect.
-- `acq_between_steps` (`make test-long`, `tlm_demod_long`): a carrier exactly between two sweep steps never reaches TRACK, so the review finding on the FLL's pull-in range and the sweep step is not closed at the demodulator bench.
+- `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks. The FLL leaves 0.001 to 0.03 Rs at the handover and the Costas loop at 4 dB pulls in only below about 0.01 Rs; the band-edge error is too noisy at 4 dB for an FLL that is both quiet and fast, and the Python model shows the same rate, so the plan's acquisition scheme itself falls short here.
+- `acq_between_steps` (`make test-long`, `tlm_demod_long`): with a carrier exactly between two sweep steps the FLL pulls it in by itself, but the Costas loop then does not lock at 4 dB within 20,000 symbols, the same shortfall as `acq_20_runs`, so the review finding on the sweep step is not closed at the demodulator bench.
 
 Telemetry demodulator: verification gaps
 
@@ -412,6 +412,8 @@ Telemetry demodulator: verification gaps
 
 Telemetry demodulator: design
 
+- The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
+- The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
 - The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
 - The carrier loop's integrators are not limited to the NCO's tracking limits; a clamp hit reloads the loop state instead, so one update can wind up.
 - The COMMIT rules bound each loop coefficient on its own, which is necessary but not sufficient for stability.
