@@ -113,9 +113,9 @@ are in `doc/interface.rst`.
 Figures of release 1.0: the unit benches, `make test-long`, synthesis,
 layout, the equivalence checks and the gate-level run were all run on the RTL
 of the release commit 9d36f20 (tag `v1.0`), unless a row says otherwise.
-Coverage and proofs come from a trial of `.ci/run` on a fresh clone of this
-landing (commit e1c27a6), whose receiver RTL builds the same netlist as the
-release commit.
+Coverage, planted faults and proofs come from a trial of `.ci/run` on a fresh
+clone of this landing (commit e1c27a6), whose receiver RTL builds the same
+netlist as the release commit.
 
 | Target | Measured | Make target |
 |---|---|---|
@@ -131,7 +131,7 @@ release commit.
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
 | 90% of lines and branches in every unit | every unit of both blocks 95.9% of lines and 96.7% of branches or more; both blocks together 99.3% of lines and 98.4% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
-| Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent, M30 waived with its reason (the CI run of the previous landing; the rows were not rerun on this landing's tree before it was submitted) | `make mutants` |
+| Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
 | Proofs | in the trial run, five of the six proofs pass (the adders and carry-save trees at all 32 sizes the design uses, the record FIFO, the stream transmitter, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator; the joined FIFO-and-stream proof was stopped by its time limit at depth 16 of 18 on the loaded machine (it passed to depth 18 in the previous landing's CI, see known issues) | `make formal` |
 | 600 MHz at the slow corner, whole design | worst setup slack +26.4 ps, total negative slack 0, 280,068 cells, 52,198 um2, no latch; 7 endpoints under 40 ps | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners | every unit meets setup and hold at both corners, every net routed, no DRC violation; smallest margins 9.9 ps setup (u_cn0, WC) and 3.7 ps hold (u_output, BC) | `make pnr` |
@@ -336,7 +336,7 @@ Beacon receiver: tests kept as known failures
 
 CI
 
-- A trial of `.ci/run` on a fresh clone of this landing (commit e1c27a6, with an empty HOME) ran while the gate-level run, the long runs and other simulations shared the 8 cores at a load of 10 to 39. Lint, elab and every test but one passed (239 passed, 9 known failures), and coverage met every unit and cover point. `seq_reacquire` ran past the 3,600 s wall-clock guard on the loaded machine and was stopped, so coverage failed on that count; the guard is now 5,400 s. `record_stream`, the joined FIFO-and-stream proof (326 s on an idle machine), reached depth 16 of 18 in its 1,500 s and was stopped, so formal failed; the limit is now 3,000 s. The planted-fault run of the trial had not finished when this landing was submitted, and the whole run has not been timed on an idle machine. The test phase alone took 96 minutes on the loaded machine.
+- A trial of `.ci/run` on a fresh clone of this landing (commit e1c27a6, with an empty HOME) took 6,408 s while the gate-level run, the long runs and other simulations shared the 8 cores at a load of 10 to 39, so it says little about the time on an idle machine, which has not been measured. Lint, elab and the planted faults passed, and every test but one passed (239 passed, 9 known failures), with coverage meeting every unit and cover point. `seq_reacquire` ran past the 3,600 s wall-clock guard on the loaded machine and was stopped, so test and coverage failed on that count; the guard is now 5,400 s. `record_stream`, the joined FIFO-and-stream proof (326 s on an idle machine), reached depth 16 of 18 in its 1,500 s and was stopped, so formal failed; the limit is now 3,000 s. The demodulator's planted faults joined the CI list after that commit and were run on the final tree with `run_mutants.py --units` (30 of 30 pass).
 - Before this landing, `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimated about 400 core-minutes and 58 minutes for the receiver alone.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
 
