@@ -419,4 +419,4 @@ Telemetry demodulator: design
 - The COMMIT rules bound each loop coefficient on its own, which is necessary but not sufficient for stability.
 - The matched-filter and band-edge taps are held three times (shadow, pending and active sets), about 5,300 flops.
 - The output unit needs its symbols at least 16 clocks apart (asserted); the matched-filter spacing of at least 76 clocks always gives that.
-- The register file repeats the receiver's APB transfer control (about 30 lines) rather than sharing a module with it.
+- The register file repeats the receiver's APB transfer control (about 30 lines) rather than sharing a module with it, and the demodulator's top bench and its demodulator and carrier benches repeat the clock, reset and bus-model hookup of the receiver's top and tracking benches (up to about 90 lines) rather than sharing a harness.
