@@ -383,9 +383,12 @@ limits ``FMIN`` and ``FMAX``. In the first clock the frequency of every
 writer is compared with both limits as two 32-bit halves, and the owner then
 picks the results of its own writer, so the compares do not wait for the
 sequencer state. The clamp is applied in the second clock. A clamped write also
-loads a zero rate, so the NCO stops at the limit. Its own rate would carry the
-NCO past the limit, because the NCO ignores its trip point for four clocks
-after a frequency write (see :doc:`frontend`). A clamped write raises
+loads a zero rate. Its own rate would carry the NCO past the limit, because
+the NCO ignores its trip point for four clocks after a frequency write (see
+:doc:`frontend`). The limit lies past the NCO's own trip point, which is 2^36
+inside it, so the NCO's clamp then trips and loads ``FMAX - 2^37`` (or
+``FMIN + 2^37`` on the low side), and the NCO ends there with zero rate, as
+the front end's clamp table gives. A clamped write raises
 ``FLAGS.CLAMP_HIT``. Add-mode writes pass unchanged, since only the NCO knows
 the frequency they land on, and the NCO clamps its own running frequency (see
 :doc:`frontend`).

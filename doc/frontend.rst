@@ -123,9 +123,17 @@ low          ``f[m] <= limit_lo + 2^36``         ``limit_lo + 2^37``
 
 When ``f[m]`` trips, the NCO acts as if a write had arrived in clock ``m+4``
 that loads the value above and loads a zero rate. The high side wins if both
-sides trip. The host must keep ``limit_lo + 2^39 <= limit_hi`` at all times,
-the reset values of the limit registers included, and keep both limits at
-least 2^38 away from the ends of the 64-bit range.
+sides trip. The host must keep ``limit_lo + 2^39 <= limit_hi`` at all times
+(the reset values meet it), and keep every limit it writes at least 2^38 away
+from the ends of the 64-bit range. That margin keeps a frequency that has run
+past a written limit, and that the late compare has not yet pulled back, from
+wrapping round the end of the range, where it would be compared on the wrong
+side and the clamp would load the other limit. The rule is for written limits
+only. The reset values (``0x8000000000000000`` and ``0x7FFFFFFFFFFFFFFF``) are
+the ends of the range themselves. A frequency that wraps there lands at the
+other end, which is the same frequency because +fs/2 and -fs/2 are one
+frequency, and a trip at either end only loads a value 2^37 units (about
+4.4 Hz) inside it, so the reset limits are safe.
 
 The trip point lies 2^36 units inside the limit, and 2^36 is more than the
 largest rate (2^31 units per sample) times the five steps between ``f[m]``

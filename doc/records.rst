@@ -43,8 +43,10 @@ Bits    Field           Value
                         and the time of the trigger clock was used (see Time of a
                         record)
 24      ``MEAS_SAT``    measurement only: ``meas_result_t.sat``
-23:16   ``SAT``         measurement only: ``meas_result_t.flags`` (``sat_flags_t``,
-                        bit 16 is ``mixer``, bit 23 is ``agc``)
+23:16   ``SAT``         measurement only: ``meas_result_t.flags`` (``sat_flags_t``).
+                        Bits 16 to 23 are ``mixer``, ``cic_comb``, ``cic_gain``,
+                        ``comp_fir``, ``halfband1``, ``halfband``, ``prog_fir``
+                        and ``agc``, the order of ``FLAGS`` bits 0 to 7
 15:0    ``DROPPED``     records dropped since the previous admitted record, held at
                         65,535 when more
 ======  ==============  ==============================================================
@@ -133,7 +135,8 @@ Beat  Bits    Field                 Value
 2     63:0    ``NCO_FREQ``          ``nco_status_i.freq``
 3     63:32   ``NCO_RATE``          ``nco_status_i.rate``, signed
 3     31:16   ``AGC_GAIN``          ``agc_status_i.gain_log2``, signed Q8.8
-3     15:0    ``CN0``               ``cn0_i``, signed Q8.8 dB-Hz
+3     15:0    ``CN0``               ``cn0_i``, the last C/N0 result
+                                    (``CN0_STATUS.CN0``), signed Q8.8 dB-Hz
 4     63:48   ``LOCK_METRIC``       ``track_status_i.lock_metric``
 4     47:32   ``PHASE_ERROR``       ``track_status_i.phase_error``
 4     31:4    reserved
@@ -142,8 +145,6 @@ Beat  Bits    Field                 Value
 4     1       ``HANDOVER_DONE``     ``track_status_i.handover_done``
 4     0       ``FLL_CONVERGED``     ``track_status_i.fll_converged``
 ====  ======  ====================  ==========================================
-
-``cn0_i`` is a placeholder input for the C/N0 estimate. It is copied as it is.
 
 Triggers and the queue
 ----------------------
@@ -398,7 +399,7 @@ acq_status_i        ``u_acq.status_o``
 nco_status_i        ``u_frontend.nco_status_o``
 agc_status_i        ``u_agc.status_o``
 track_status_i      ``u_track.status_o``
-cn0_i               the C/N0 result (``cn0_status_t.cn0``), or 0 until it is wired
+cn0_i               the C/N0 result (``cn0_status_t.cn0``)
 others              the register file, below
 ==================  ====================================================================
 

@@ -279,7 +279,9 @@ adds two clocks of latency, as in the receiver.
 A load-mode write that carries a frequency is clamped to the tracking limits
 in two stages as in the receiver, with the compares of each writer split into
 32-bit halves ahead of the owner select. A clamped write also loads a zero
-rate and sets ``FLAGS.CLAMP_HIT``. Add-mode writes pass unchanged, and the NCO
+rate and sets ``FLAGS.CLAMP_HIT``. As in the receiver, the NCO's own clamp
+then moves the frequency 2^37 inside the limit, where it stays with zero
+rate. Add-mode writes pass unchanged, and the NCO
 clamps its own running frequency. The assertions ``one_owner_a`` and
 ``only_owner_passes_a`` check the select, ``none_in_hold_a`` checks HOLD and
 ``load_inside_limits_a`` the clamp.
