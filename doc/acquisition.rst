@@ -728,11 +728,12 @@ an in-band range of plus or minus 410 bins (400 kHz) and a step of 780 bins,
 with the carrier at +614 bins (600 kHz, 60 dB-Hz) and a sideband at +102 bins
 (100 kHz, 50 dB-Hz). Step 0 sees only the sideband, and its verification
 passes. To catch this case we search again around the step that found the
-first verified line and keep the strongest line.
+first verified line and keep the strongest line by power.
 
 The search is set by ``sideband_steps`` (``D``), and 0 turns it off. When a
 verification passes and ``D`` is not 0, the unit raises ``LINE_HELD`` and holds
-the line as the best one, with its ``v``, ``frac``, peak centre and metric. Let
+the line as the best one, with its ``v``, ``frac``, peak centre, metric and
+power key (below). Let
 ``i0`` be the index of the sweep step whose spectrum gave the first candidate.
 The unit then visits the steps ``i0 + 1``, ``i0 - 1``, ``i0 + 2``,
 ``i0 - 2`` up to ``i0 + D`` and ``i0 - D`` in that order, and skips every step
@@ -746,13 +747,36 @@ that only overlap the line are excluded too.
 
 A candidate found in a visited step raises ``SIDE_CANDIDATE`` and is verified
 as usual. If the verification passes, the unit raises ``LINE_HELD``, and the
-line replaces the best one when its metric is larger (the earlier line stays on
-a tie). If it fails, the unit raises ``SIDE_REJECTED`` and enters the candidate
-into the exclusion list. Either way the search goes on with the next step of
+line replaces the best one when its power key is strictly larger (the earlier
+line stays on a tie). If it fails, the unit raises ``SIDE_REJECTED`` and enters
+the candidate into the exclusion list. Either way the search goes on with the next step of
 the list. After the last one the unit hands the best line over with the move
 ``d`` given in Sweep, where ``o`` is now the offset of the last step or
 candidate visited, and raises ``VERIFIED`` 64 clocks after the write. No
 ``SWEEP_END`` is raised and the exclusion list is not aged during the search.
+
+Lines are ranked by power and not by the metric, because the metric cannot
+rank strong lines. Without a window function a line off a bin centre spills
+part of its power past its 2M+1 bins into the noise estimate, so its metric
+levels off however strong it is (near 12.5 in log2 for M = 1 at 0.3 bin off
+centre, and lower at half a bin, see Thresholds). A weaker line on a bin centre
+spills almost nothing and scores higher. From about 60 dB-Hz at 125 kSPS and
+70 dB-Hz at 1 MSPS a sideband 10 dB below the carrier can thus beat it on the
+metric. Every verified line of a sideband search is given the power key
+
+::
+
+    U = L(W_c) + 512 E_ref
+
+where ``W_c`` is the peak window power of its verification spectrum, ``L`` is
+the Q8.8 log2 of Thresholds and ``E_ref`` is the block exponent of the first
+spectrum of that verification average. The power RAM holds powers in units of
+``4^E_ref`` (see Power accumulation), so ``U`` is the log2 of the window power
+in fixed units, in unsigned Q8.8. It is below 17,664 and fits in 16 bits.
+No other term is needed, because every verification averages exactly
+``n_verify_m1 + 1`` spectra and the AGC is frozen in SEARCH, VERIFY and
+REACQUIRE (see :doc:`control`). The event fields do not change, and
+``peak_log2`` at ``LINE_HELD`` is still the metric.
 
 In the example above with ``D = 1`` the events are ``CANDIDATE`` (sideband,
 step 0), ``LINE_HELD``, ``SIDE_CANDIDATE`` (carrier, step +1, found in bin
