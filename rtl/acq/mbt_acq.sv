@@ -4,8 +4,8 @@
 // window against the noise density. A candidate is verified at once with the
 // NCO moved onto it, and a rejected one goes into a four-entry exclusion list.
 // With a sideband search set, a verified line is held while the steps around
-// the one that found it are searched again, and the strongest verified line is
-// handed over with the NCO left on it.
+// the one that found it are searched again. The verified line with the
+// largest window power is handed over with the NCO left on it.
 module mbt_acq
   import mbt_pkg::*;
 (
@@ -148,6 +148,7 @@ module mbt_acq
   logic               bin_valid;
   logic [  BIN_W-1:0] bin;
   logic [POWER_W-1:0] bin_power;
+  logic [        3:0] reference_exponent;
 
   assign spectra_target = verifying_q ? cfg_i.n_verify_m1 : cfg_i.n_spectra_m1;
   assign last_spectrum  = (spectra_q == spectra_target);
@@ -168,7 +169,8 @@ module mbt_acq
       .fft_im_i      (fft_im),
       .bin_valid_o   (bin_valid),
       .bin_o         (bin),
-      .power_o       (bin_power)
+      .power_o       (bin_power),
+      .reference_o   (reference_exponent)
   );
 
   logic        [SEARCH_EXCL-1:0] excl_valid;
@@ -214,6 +216,7 @@ module mbt_acq
   logic                       interp_done;
   logic signed [METRIC_W-1:0] metric;
   logic signed [  FRAC_W-1:0] frac;
+  log2_t                      window_log2;
   logic signed [        11:0] noise_bins_q;
 
   // Configuration is static while busy, so the bin count is registered
@@ -239,22 +242,25 @@ module mbt_acq
       .busy_o        (interp_busy),
       .done_o        (interp_done),
       .metric_o      (metric),
-      .frac_o        (frac)
+      .frac_o        (frac),
+      .window_log2_o (window_log2)
   );
 
   // ---------------------------------------------------------------------------
   // Decision terms
   // ---------------------------------------------------------------------------
-  logic signed [     BIN_W:0] peak_offset;
-  logic        [   BIN_W-1:0] peak_distance;
-  logic                       candidate_pass_q;
-  logic                       verify_pass_q;
-  logic                       better_q;
-  logic        [        15:0] metric_clamped;
-  logic signed [METRIC_W-1:0] best_metric_q;
-  logic                       peak_counts;
-  logic        [        15:0] step_log2_q;
-  logic        [        15:0] sweep_best_q;
+  logic signed [  BIN_W:0] peak_offset;
+  logic        [BIN_W-1:0] peak_distance;
+  logic                    candidate_pass_q;
+  logic                    verify_pass_q;
+  logic                    better_q;
+  logic        [     15:0] metric_clamped;
+  log2_t                   reference_log2;
+  log2_t                   power_key_q;
+  log2_t                   best_key_q;
+  logic                    peak_counts;
+  logic        [     15:0] step_log2_q;
+  logic        [     15:0] sweep_best_q;
 
   assign peak_offset = $signed({1'b0, peak_bin}) - $signed((BIN_W + 1)'(DC_BIN));
   assign peak_distance = peak_offset[BIN_W] ? BIN_W'(-peak_offset) : BIN_W'(peak_offset);
@@ -264,13 +270,18 @@ module mbt_acq
   // the window power exceeds the noise density
   assign peak_counts = peak_found && (window_power != '0) && (metric > 0);
 
+  // Power RAM units of 4^E_ref, that is 512 E_ref in Q8.8
+  assign reference_log2 = log2_t'({reference_exponent, 9'b0});
+
   // The threshold tests are registered on every clock. The metric and the
   // peak are stable from the clock before interp_done, so ST_JUDGE sees them
-  // settled.
+  // settled. The window log settles three clocks before the metric, which
+  // leaves time for the power key sum and its compare in separate clocks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_pass_q <= 1'b0;
       verify_pass_q    <= 1'b0;
+      power_key_q      <= '0;
       better_q         <= 1'b0;
       step_log2_q      <= '0;
     end else begin
@@ -279,7 +290,8 @@ module mbt_acq
       verify_pass_q <= peak_counts && (metric >= $signed(
           {2'b00, cfg_i.verify_thresh}
       )) && (peak_distance <= {2'b00, cfg_i.verify_window});
-      better_q <= metric > best_metric_q;
+      power_key_q <= window_log2 + reference_log2;
+      better_q <= power_key_q > best_key_q;
     end
   end
 
@@ -464,7 +476,7 @@ module mbt_acq
       side_k_q            <= '0;
       side_negative_q     <= 1'b0;
       side_magnitude_q    <= '0;
-      best_metric_q       <= '0;
+      best_key_q          <= '0;
       best_line_q         <= '0;
       best_bin_q          <= '0;
       best_log2_q         <= '0;
@@ -615,11 +627,11 @@ module mbt_acq
               status_q.peak_log2   <= metric_clamped;
               status_q.line_offset <= found_offset_q;
               if (!side_phase_q || better_q) begin
-                best_metric_q <= metric;
-                best_line_q   <= found_offset_q;
-                best_bin_q    <= peak_bin;
-                best_log2_q   <= metric_clamped;
-                best_frac_q   <= frac;
+                best_key_q  <= power_key_q;
+                best_line_q <= found_offset_q;
+                best_bin_q  <= peak_bin;
+                best_log2_q <= metric_clamped;
+                best_frac_q <= frac;
               end
               if (!side_phase_q) begin
                 side_phase_q     <= 1'b1;
@@ -763,6 +775,18 @@ module mbt_acq
   `MBT_ASSERT(held_only_with_sideband_a,
               status_q.event_kind == ACQ_EV_LINE_HELD |-> cfg_i.sideband_steps != '0, clk_i, rst_ni)
   `MBT_ASSERT(side_step_bounded_a, side_phase_q |-> side_k_q <= cfg_i.sideband_steps, clk_i, rst_ni)
+  `MBT_ASSERT(best_replaced_by_larger_key_a,
+              side_phase_q && $past(side_phase_q) && (best_line_q != $past(best_line_q)
+              || best_key_q != $past(best_key_q)) |-> best_key_q > $past(best_key_q), clk_i, rst_ni)
+  `MBT_ASSERT(best_key_from_held_line_a, best_key_q != $past(best_key_q)
+                                         |-> status_q.event_kind == ACQ_EV_LINE_HELD, clk_i, rst_ni)
+  `MBT_ASSERT(power_key_settled_a,
+              state_q == ST_JUDGE |-> power_key_q == window_log2 + reference_log2, clk_i, rst_ni)
+  `MBT_ASSERT(better_settled_a, state_q == ST_JUDGE |-> better_q == (power_key_q > best_key_q),
+              clk_i, rst_ni)
+  `MBT_COVER(best_line_kept_c,
+             side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass_q && !better_q,
+             clk_i, rst_ni)
   `MBT_COVER(best_line_replaced_c,
              side_phase_q && state_q == ST_JUDGE && verifying_q && verify_pass_q && better_q,
              clk_i, rst_ni)

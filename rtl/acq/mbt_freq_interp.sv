@@ -11,7 +11,8 @@ module mbt_freq_interp #(
     localparam int unsigned COUNT_W = 12,
     localparam int unsigned METRIC_W = 18,
     localparam int unsigned FRAC_W = 16,
-    localparam int unsigned TAPS = 7
+    localparam int unsigned TAPS = 7,
+    localparam int unsigned LOG_W = 16
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -25,14 +26,14 @@ module mbt_freq_interp #(
     output logic                       busy_o,
     output logic                       done_o,
     output logic signed [METRIC_W-1:0] metric_o,
-    output logic signed [  FRAC_W-1:0] frac_o
+    output logic signed [  FRAC_W-1:0] frac_o,
+    output logic        [   LOG_W-1:0] window_log2_o
 );
 
   `include "mbt_assert.svh"
 
   localparam int unsigned ACC_W = 48;
   localparam int unsigned POS_W = 6;
-  localparam int unsigned LOG_W = 16;
   localparam int unsigned DIVIDEND_W = 46;
   localparam int unsigned DIVISOR_W = 20;
   localparam int unsigned TERMS = 8;
@@ -537,10 +538,11 @@ module mbt_freq_interp #(
       .remainder_o(remainder)
   );
 
-  assign busy_o   = (state_q != IP_IDLE);
-  assign done_o   = done_q;
-  assign metric_o = metric_q;
-  assign frac_o   = frac_q;
+  assign busy_o        = (state_q != IP_IDLE);
+  assign done_o        = done_q;
+  assign metric_o      = metric_q;
+  assign frac_o        = frac_q;
+  assign window_log2_o = log_window_q;
 
   `MBT_ASSERT(noise_mode_tracks_a, noise_mode_q == (state_q == IP_NOISE), clk_i, rst_ni)
   `MBT_ASSERT(clean_mode_tracks_a, clean_mode_q == (state_q == IP_CLEAN), clk_i, rst_ni)

@@ -24,7 +24,8 @@ module mbt_spectrum_accum #(
     input  logic signed [    DATA_W-1:0] fft_im_i,
     output logic                         bin_valid_o,
     output logic        [     BIN_W-1:0] bin_o,
-    output logic        [   POWER_W-1:0] power_o
+    output logic        [   POWER_W-1:0] power_o,
+    output logic        [EXPONENT_W-1:0] reference_o
 );
 
   `include "mbt_assert.svh"
@@ -323,6 +324,7 @@ module mbt_spectrum_accum #(
   assign bin_valid_o = power_we && stream_q;
   assign bin_o       = write_bin_q;
   assign power_o     = sum_q;
+  assign reference_o = reference_q;
 
   `MBT_ASSERT(start_when_idle_a, start_i |-> !busy_q, clk_i, rst_ni)
   `MBT_ASSERT(one_access_per_clock_a, !(power_we && stage_q[ST_POWER-1]), clk_i, rst_ni)
@@ -330,5 +332,7 @@ module mbt_spectrum_accum #(
   `MBT_ASSERT(fft_read_in_order_a, read_fft |-> fft_read_bin_o == BIN_W'(count_q >> 1), clk_i,
               rst_ni)
   `MBT_ASSERT(stream_spacing_a, bin_valid_o |=> !bin_valid_o, clk_i, rst_ni)
+  `MBT_ASSERT(reference_held_in_pass_a, busy_q && $past(busy_q) |-> $stable(reference_q), clk_i,
+              rst_ni)
 
 endmodule
