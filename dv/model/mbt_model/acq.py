@@ -346,7 +346,13 @@ def decide(captures, cfg, offset, exclusions, extra=None):
     peak = peak_search(power, cfg, blocked)
     if peak is not None:
         peak["metric"] = metric(peak, cfg)
+        peak["exponent"] = spectra[0][2]
     return peak
+
+
+def line_power(peak):
+    """Rank of a verified line in a sideband search, its window power in Q8.8 log2."""
+    return log2_q8(peak["window"]) + 512 * peak["exponent"]
 
 
 class Sweep:
@@ -421,7 +427,8 @@ class Sweep:
                 self._insert(line)
             return None
         return {"v": self.offset + (check["centre"] - DC_BIN), "frac": fractional_bin(check, cfg),
-                "centre": check["centre"], "metric": check["metric"], "freq": freq}
+                "centre": check["centre"], "metric": check["metric"], "freq": freq,
+                "power": line_power(check)}
 
     def _hand_over(self, line, sweep_count):
         cfg = self.cfg
@@ -454,7 +461,7 @@ class Sweep:
             if line is None:
                 continue
             self._held(line, sweep_count)
-            if line["metric"] > best["metric"]:
+            if line["power"] > best["power"]:
                 best = line
         return best
 
