@@ -441,7 +441,7 @@ class Sweep:
     def _held(self, line, sweep_count):
         self._event(EV_LINE_HELD, freq=line["freq"], frac=line["frac"], peak_bin=line["centre"],
                     peak_log2=max(0, line["metric"]), line_offset=line["v"],
-                    sweep_count=sweep_count)
+                    sweep_count=sweep_count, power=line["power"])
 
     def _sideband(self, first, step_index, span, sweep_count):
         cfg = self.cfg
