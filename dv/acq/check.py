@@ -105,7 +105,7 @@ def check_outcomes(out, expect):
     return found, nco_found, failures, events
 
 
-def replay(out, expect):
+def replay(out, expect, models=None):
     cfg = expect["cfg"]
     sets = np.array(read_rows(out / "sets.txt", 3), dtype=np.int64)
     writes = read_rows(out / "writes.txt", 8)
@@ -149,6 +149,8 @@ def replay(out, expect):
             model.run(narrow=bool(expect["trials"][trial].get("narrow")))
         except IndexError:
             pass
+        if models is not None:
+            models.append(model)
         errors += compare_writes(trial, model.writes, trial_writes)
         errors += compare_events(trial, model.events, trial_events)
     return errors
@@ -283,6 +285,51 @@ def check_edge(test, expect, events):
     return 0
 
 
+def check_sideband_rank(test, events, model):
+    """Event order of a two-line sideband search and the line that the power key hands over."""
+    errors = 0
+    names = acq.EVENT_NAMES
+    order = [acq.EV_CANDIDATE, acq.EV_LINE_HELD, acq.EV_SIDE_CANDIDATE, acq.EV_LINE_HELD,
+             acq.EV_VERIFIED]
+    seen = [e[2] for e in events]
+    wanted = [e["kind"] for e in model.events]
+    print(f"{test}: events " + " ".join(names.get(k, str(k)) for k in seen))
+    if wanted != order:
+        print(f"{test}: the model gives " + " ".join(names.get(k, str(k)) for k in wanted)
+              + ", so the case does not hold two lines")
+        return 1
+    if seen != order:
+        print(f"{test}: events differ from the model's " + " ".join(names[k] for k in order))
+        errors += 1
+
+    held = [e for e in model.events if e["kind"] == acq.EV_LINE_HELD]
+    first, second = held
+    print(f"{test}: model lines at offsets {first['line_offset']} and {second['line_offset']}, "
+          f"metrics {first['peak_log2']} and {second['peak_log2']}, power keys "
+          f"{first['power']} and {second['power']}")
+    if test == "sideband_power":
+        # the later, stronger line must win on power although its metric is lower
+        if not (second["power"] > first["power"] and second["peak_log2"] < first["peak_log2"]):
+            print(f"{test}: the lines do not set power against metric")
+            errors += 1
+        keep = second
+    else:
+        if not (second["power"] == first["power"] and second["peak_log2"] > first["peak_log2"]):
+            print(f"{test}: the power keys do not tie with the later line ahead on metric")
+            errors += 1
+        keep = first
+    if model.events[-1]["line_offset"] != keep["line_offset"]:
+        print(f"{test}: the model hands over offset {model.events[-1]['line_offset']}, "
+              f"not {keep['line_offset']}")
+        errors += 1
+    handed = [e for e in events if e[2] == acq.EV_VERIFIED]
+    if not handed or handed[-1][7] != keep["line_offset"]:
+        got = handed[-1][7] if handed else None
+        print(f"{test}: VERIFIED at line offset {got}, the model keeps {keep['line_offset']}")
+        errors += 1
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -335,7 +382,10 @@ def main():
                 print(f"doppler_ramp: verified in sweep {verified[-1][8]}")
 
         if expect.get("replay"):
-            errors += replay(out, expect)
+            models = []
+            errors += replay(out, expect, models)
+            if opts.test in ("sideband_power", "sideband_tie"):
+                errors += check_sideband_rank(opts.test, events, models[0])
     except Failure as problem:
         print(f"{opts.test}: {problem}")
         return 1

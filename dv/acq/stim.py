@@ -143,6 +143,60 @@ def count_edge_block(above):
     return re, im
 
 
+def one_msps(cfg):
+    cfg.update(ratio=600, bin_freq=acq.bin_freq_word(600), step_bins=350, span_steps=1,
+               sideband_steps=1, window_half=1, inband_lo=312, inband_hi=712,
+               n_spectra_m1=0, n_verify_m1=0, cand_thresh=0x0400, verify_thresh=0x0400)
+
+
+def rotated(re, im, offset):
+    """Block as the bench plays it with the NCO ``offset`` bins from the frame."""
+    n = np.arange(acq.POINTS)
+    z = (re + 1j * im) * np.exp(-2j * np.pi * offset * n / acq.POINTS)
+    return np.rint(z.real).astype(np.int64), np.rint(z.imag).astype(np.int64)
+
+
+def tie_block(cfg, rng):
+    """Two equal lines a step apart whose power keys tie, the first with the lower metric.
+
+    Line A sits on the frame and line B one step above it. Weak tones around A,
+    outside every other band, raise its noise density only. The step is 256
+    bins, so that every NCO offset turns the block by a multiple of a quarter
+    turn and the played samples stay exact integers.
+    """
+    step = cfg["step_bins"]
+    for _ in range(50):
+        tones = []
+        for centre in (acq.DC_BIN, acq.DC_BIN + step):
+            tones += [(centre, 8000.0, rng.uniform()), (centre - 1, 2000.0, rng.uniform()),
+                      (centre + 1, 2000.0, rng.uniform())]
+        for distance in range(12, 56):
+            tones += [(acq.DC_BIN - distance, 1000.0, rng.uniform()),
+                      (acq.DC_BIN + distance, 1000.0, rng.uniform())]
+        re, im = tone_block(tones)
+        sweep = acq.Sweep(cfg, None, lambda i: 0, 40)
+        sweep.capture = lambda i, j: tuple(v << 6 for v in rotated(re, im, sweep.offset))
+        try:
+            sweep.run()
+        except IndexError:
+            continue
+        kinds = [e["kind"] for e in sweep.events]
+        if kinds != [acq.EV_CANDIDATE, acq.EV_LINE_HELD, acq.EV_SIDE_CANDIDATE,
+                     acq.EV_LINE_HELD, acq.EV_VERIFIED]:
+            continue
+
+        # verification spectra of the two lines, with the NCO on each
+        first = acq.decide([tuple(v << 6 for v in rotated(re, im, 0))], cfg, 0, [])
+        second = acq.decide([tuple(v << 6 for v in rotated(re, im, step))], cfg, step, [],
+                            {"offset": 0, "count": 1})
+        keys = [acq.line_power(first), acq.line_power(second)]
+        held = [e["peak_log2"] for e in sweep.events if e["kind"] == acq.EV_LINE_HELD]
+        if keys[0] == keys[1] and second["metric"] > first["metric"] \
+                and sweep.events[-1]["line_offset"] == 0:
+            return re, im, keys, held
+    raise SystemExit("no block gives two lines with equal power keys")
+
+
 def build(test, seed):
     cfg = dict(BASE)
     rng = np.random.default_rng(seed)
@@ -232,6 +286,27 @@ def build(test, seed):
         expect["hump_wave"] = np.ones(1, dtype=complex)
         trials.append(trial_line(seed, 614.0, 60.0, phase=rng.uniform(), hump=hump))
         expect["trials"].append({"offset_bins": 614.0, "hump": hump})
+    elif test == "sideband_power":
+        # A strong carrier half a bin off a bin centre leaks out of its window, so
+        # its metric falls below that of a sideband 10 dB weaker on a bin centre
+        one_msps(cfg)
+        cfg["trial_sets"] = 120_000
+        carrier, sideband = -399.5, 24.0
+        hump = {"offset_bins": sideband - carrier, "cn0": 70.0}
+        expect["hump_wave"] = np.ones(1, dtype=complex)
+        expect["bin_hz"] = 1e6 / acq.POINTS
+        trials.append(trial_line(seed, carrier, 80.0, phase=rng.uniform(), hump=hump,
+                                 loop_rate=1e6))
+        expect["trials"].append({"offset_bins": carrier, "hump": hump})
+    elif test == "sideband_tie":
+        one_msps(cfg)
+        cfg.update(step_bins=256, trial_sets=100_000)
+        re, im, keys, metrics = tie_block(cfg, rng)
+        expect["block"] = (re + 1j * im) * 64
+        expect["bin_hz"] = 1e6 / acq.POINTS
+        expect["tie"] = {"keys": keys, "metrics": metrics}
+        trials.append(trial_line(seed, 0.0, 0.0, noise=0.0, loop_rate=1e6))
+        expect["trials"].append({"offset_bins": 0.0})
     elif test in ("silent", "silent_line", "noise_only"):
         if test != "silent":
             cfg.update(LINE)
