@@ -49,6 +49,7 @@ def read_logs(out):
     transitions = []
     seeds = []
     loop_rates = []
+    cfg_changes = []
     for words in rows(out / "samples.txt"):
         if words[0] == "#":
             if words[1] == "state":
@@ -57,6 +58,10 @@ def read_logs(out):
                 seeds.append(int(words[2]))
             elif words[1] == "rate":
                 loop_rates.append((int(words[2]), int(words[3])))
+            elif words[1] == "cfg":
+                cfg_changes.append({"sample": int(words[2]), "cycle": int(words[3]),
+                                    "sub_log2": int(words[4]), "interval_log2": int(words[5]),
+                                    "bw_db": int(words[6])})
             else:
                 raise Failure(f"unknown marker {words[1]} in samples.txt")
             continue
@@ -81,7 +86,7 @@ def read_logs(out):
         updates.append(update)
     loads = [{"cycle": int(w[0]), "tick": int(w[1]), "freq": model.signed(int(w[2], 16), 64),
               "rate": int(w[3])} for w in rows(out / "loads.txt")]
-    return samples, transitions, ticks, results, updates, loads, seeds, loop_rates
+    return samples, transitions, ticks, results, updates, loads, seeds, loop_rates, cfg_changes
 
 
 # NCO owners in which the C/N0 counts move, and the bench states that give them
@@ -118,7 +123,7 @@ def counts_before(timeline, cycle):
     return below, above, held
 
 
-def replay(settings, samples, ticks, results, seeds, loop_rates, report):
+def replay(settings, samples, ticks, results, seeds, loop_rates, report, cfg_changes=()):
     """Runs the model over the logged ticks; returns its results, updates and snapshots."""
     estimator = model.Cn0Estimator()
     holdover = model.Holdover(settings)
@@ -129,11 +134,16 @@ def replay(settings, samples, ticks, results, seeds, loop_rates, report):
     snapshots = []
     pending_seeds = sorted(seeds)
     pending_rates = sorted(loop_rates)
+    cfg = {name: settings[name] for name in ("sub_log2", "interval_log2", "bw_db")}
+    pending_cfg = sorted(cfg_changes, key=lambda change: change["sample"])
     for n, (sample, tick) in enumerate(zip(samples, ticks)):
+        while pending_cfg and pending_cfg[0]["sample"] <= n:
+            change = pending_cfg.pop(0)
+            cfg = {name: change[name] for name in cfg}
         snapshots.append((holdover.f, holdover.r_out, holdover.t_ref, holdover.fresh))
         label = (n * decim) & model.TIME_MASK
-        out = estimator.step(sample["re"], sample["im"], settings["sub_log2"],
-                             settings["interval_log2"], settings["bw_db"])
+        out = estimator.step(sample["re"], sample["im"], cfg["sub_log2"], cfg["interval_log2"],
+                             cfg["bw_db"])
         report.expect(tick["last"] == out["last"], f"tick {n}: last {tick['last']}")
         report.expect(tick["interval_log2"] == out["interval_log2"],
                       f"tick {n}: interval_log2 {tick['interval_log2']}")
@@ -417,6 +427,42 @@ def check_held_rate(settings, truth, samples, ends, expected, updates, report):
           f"{last:+.3f} Hz/s, bound |r1 - rho| + noise = {bound:.3f} Hz/s")
 
 
+def check_bw_latch(settings, truth, cfg_changes, ends, expected_results, results, report):
+    """Every result against the bw_db of its own interval, where the live one differs."""
+    asked = [list(change) for change in truth["cfg_changes"]]
+    written = [[c["sample"], c["sub_log2"], c["interval_log2"], model.signed(c["bw_db"], 16)]
+               for c in cfg_changes]
+    report.expect(written == asked, f"settings written {written}, asked for {asked}")
+
+    def live(n=None, cycle=None):
+        cfg = {name: settings[name] for name in ("sub_log2", "interval_log2", "bw_db")}
+        for change in cfg_changes:
+            if (n is not None and change["sample"] <= n) or \
+                    (cycle is not None and change["cycle"] < cycle):
+                cfg = {name: change[name] for name in cfg}
+        return cfg
+
+    differ = 0
+    for k, (end, want) in enumerate(zip(ends, expected_results)):
+        begin = end + 1 - (1 << want["interval_log2"])
+        latched = live(n=begin)
+        inside = [c for c in cfg_changes if begin < c["sample"] <= end]
+        now = live(cycle=results[k]["cycle"]) if k < len(results) else latched
+        got = results[k]["cn0"] if k < len(results) else None
+        if now["bw_db"] != latched["bw_db"]:
+            differ += 1
+        if inside or now != latched:
+            print(f"interval {k} (samples {begin} to {end}): b {latched['sub_log2']}, "
+                  f"bw_db {latched['bw_db']} latched, {now['bw_db']} live at the result, "
+                  f"{len(inside)} changes inside; C/N0 {got}, model {want['cn0']}")
+    sub_changes = sum(1 for a, b in zip([settings["sub_log2"]] + [c["sub_log2"] for c in cfg_changes],
+                                        [c["sub_log2"] for c in cfg_changes]) if a != b)
+    print(f"cn0_bw_latch: {len(cfg_changes)} settings written, {sub_changes} with a new "
+          f"sub_log2, {differ} results whose live bw_db differs from the latched one")
+    report.expect(differ >= 5, f"only {differ} results would tell live from latched bw_db")
+    report.expect(sub_changes >= 2, "sub_log2 does not change in the run")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", required=True)
@@ -428,7 +474,8 @@ def main():
     try:
         truth = json.loads((out / "truth.json").read_text())
         settings = truth["settings"]
-        samples, transitions, ticks, results, updates, loads, seeds, loop_rates = read_logs(out)
+        (samples, transitions, ticks, results, updates, loads, seeds, loop_rates,
+         cfg_changes) = read_logs(out)
     except (Failure, OSError, ValueError, IndexError, KeyError) as error:
         print(f"ERROR: {error}")
         return 1
@@ -440,7 +487,7 @@ def main():
 
     expected_results, expected_updates, ends, snapshots = replay(settings, samples, ticks,
                                                                  results, seeds, loop_rates,
-                                                                 report)
+                                                                 report, cfg_changes)
     timeline = count_timeline(settings, results, seeds,
                               [update["owned"] for update in expected_updates])
     compare(settings, expected_results, expected_updates, results, updates, timeline, report)
@@ -626,6 +673,8 @@ def main():
                           f"model {counts}")
             report.expect(bool(entered) == counts,
                           f"{len(entered)} HOLDOVER entries, model {int(counts)} or more")
+    elif args.test == "cn0_bw_latch":
+        check_bw_latch(settings, truth, cfg_changes, ends, expected_results, results, report)
     elif args.test in ("rate_third", "rate_second"):
         check_held_rate(settings, truth, samples, ends, expected_updates, updates, report)
     else:

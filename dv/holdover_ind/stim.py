@@ -356,6 +356,49 @@ def seed_after_interval(seed, rng):
     return seeded_fade(seed, rng, 1023)
 
 
+def cn0_bw_latch(seed, rng):
+    # Settings written between loop samples at chosen positions of an interval.
+    # Each entry is (interval, position, change); a change at position 0 is
+    # written while the result of the interval before is still being formed.
+    # The gaps keep eight-sample intervals longer than the holdover processing.
+    settings = base_settings(seed)
+    bw0 = model.bw_db_word(5000.0, 0)
+    bw1 = model.bw_db_word(5000.0, 1)
+    settings.update(sub_log2=0, interval_log2=3, bw_db=bw0, gap_min=60, gap_max=80)
+    plan = [
+        (4, 3, {"bw_db": bw0 + 2560}),
+        (5, 1, {"bw_db": bw0 - 3000}),
+        (6, 7, {"bw_db": bw0 + 1000}),
+        (8, 0, {"bw_db": bw0 + 4000}),
+        (9, 2, {"bw_db": bw0 - 500}),
+        (9, 5, {"bw_db": bw0 + 6000}),
+        (11, 4, {"sub_log2": 1, "interval_log2": 5, "bw_db": bw1}),
+        (13, 17, {"bw_db": bw1 + 2000}),
+        (14, 0, {"bw_db": bw1 - 1500}),
+        (15, 9, {"sub_log2": 0, "interval_log2": 4, "bw_db": bw0}),
+        (17, 8, {"bw_db": bw0 + 3000}),
+        (18, 15, {"bw_db": bw0 - 2000}),
+    ]
+    live = {"sub_log2": 0, "interval_log2": 3, "bw_db": bw0}
+    changes = []
+    start = 0
+    for interval in range(21):
+        here = sorted((position, change) for k, position, change in plan if k == interval)
+        latched = None
+        for position, change in here:
+            if position > 0 and latched is None:
+                latched = live["interval_log2"]
+            live = dict(live, **change)
+            changes.append([start + position, live["sub_log2"], live["interval_log2"],
+                            live["bw_db"]])
+        if latched is None:
+            latched = live["interval_log2"]
+        start += 1 << latched
+    scenario = Scenario(settings, (start + 4) / 5000.0, rng)
+    settings["nco_start"] = model.hz_to_freq(CARRIER_START_HZ)
+    return settings, scenario, {"cfg_changes": changes}
+
+
 TESTS = {
     "cn0_levels": cn0_levels,
     "cn0_fast": cn0_fast,
@@ -376,6 +419,7 @@ TESTS = {
     "owner_interval": owner_interval,
     "seed_owned_interval": seed_owned_interval,
     "seed_after_interval": seed_after_interval,
+    "cn0_bw_latch": cn0_bw_latch,
 }
 
 
@@ -396,6 +440,9 @@ def main():
     out = Path(args.out)
     (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
     (out / "stim.txt").write_text("\n".join(lines) + "\n")
+    if "cfg_changes" in extra:
+        (out / "cfg.txt").write_text("".join(" ".join(str(v) for v in change) + "\n"
+                                             for change in extra["cfg_changes"]))
     (out / "truth.json").write_text(json.dumps({"settings": settings, **truth}))
     print(f"{args.test}: {scenario.count} loop samples")
     return 0

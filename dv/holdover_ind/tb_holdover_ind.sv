@@ -80,6 +80,13 @@ module tb_holdover_ind;
   int event_code[$];
   longint loop_rate_value[$];
 
+  // C/N0 settings written between loop samples, each before the sample it names
+  longint cfg_sample[$];
+  int cfg_sub[$];
+  int cfg_interval[$];
+  int cfg_bw[$];
+  int unsigned cfg_next = 0;
+
   longint unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -135,6 +142,23 @@ module tb_holdover_ind;
       pll_ok.push_back(ok != 0);
       event_code.push_back(code);
       loop_rate_value.push_back(filtered);
+    end
+    $fclose(file);
+  endtask
+
+  task automatic read_cfg_changes();
+    int file;
+    longint n;
+    int sub;
+    int interval;
+    int bw;
+    file = $fopen(path("cfg.txt"), "r");
+    if (file == 0) return;
+    while ($fscanf(file, "%d %d %d %d\n", n, sub, interval, bw) == 4) begin
+      cfg_sample.push_back(n);
+      cfg_sub.push_back(sub);
+      cfg_interval.push_back(interval);
+      cfg_bw.push_back(bw);
     end
     $fclose(file);
   endtask
@@ -288,6 +312,7 @@ module tb_holdover_ind;
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "missing +out");
     read_settings();
     read_stimulus();
+    read_cfg_changes();
     samples = amplitude.size();
     if (samples == 0) $fatal(1, "empty stimulus");
     void'($urandom(int'(setting("seed"))));
@@ -458,6 +483,16 @@ module tb_holdover_ind;
       if (seed_next) seed <= 1'b1;
       @(negedge clk);
       seed <= 1'b0;
+
+      // settings for the next sample, written while no set is valid
+      while (cfg_next < cfg_sample.size() && cfg_sample[cfg_next] == n + 1) begin
+        cn0_cfg.sub_log2 = CN0_SUB_LOG2_W'(cfg_sub[cfg_next]);
+        cn0_cfg.interval_log2 = CN0_INTERVAL_LOG2_W'(cfg_interval[cfg_next]);
+        cn0_cfg.bw_db = cn0_db_t'(cfg_bw[cfg_next]);
+        $fdisplay(sample_log, "# cfg %0d %0d %0d %0d %0d", n + 1, cycle, cfg_sub[cfg_next],
+                  cfg_interval[cfg_next], cfg_bw[cfg_next]);
+        cfg_next++;
+      end
       repeat (gap - 3) @(negedge clk);
 
       // a seed timed onto the clock of the next C/N0 result
