@@ -140,6 +140,7 @@ def decode(words):
                  agc_gain=signed(bits(b4, 47, 32), 16), lock_metric=signed(bits(b4, 31, 16), 16),
                  be_error=signed(bits(b4, 15, 0), 16), symbol_drops=bits(b5, 63, 48),
                  record_drops=bits(b5, 47, 32), be_alarm=bits(b5, 5, 5), timing_flag=bits(b5, 4, 4),
+                 # TIMING_SETTLED is the sequencer's STATUS.SETTLED
                  timing_settled=bits(b5, 3, 3), handover_done=bits(b5, 2, 2),
                  fll_converged=bits(b5, 1, 1), carrier_locked=bits(b5, 0, 0))
         if bits(b5, 31, 6):
@@ -225,6 +226,18 @@ def boundaries(taken, breaks, size):
 # ---------------------------------------------------------------------------
 # time of day
 # ---------------------------------------------------------------------------
+
+def counted_edges(rises, start, delay):
+    """Clocks at which mbt_timestamp sees the PPS edges of an epoch that starts at a release.
+
+    `rises` are the clocks at which pps_i rises on the pin. The PPS source is
+    not reset with the block, so pps_i can be high at the release. A rise
+    counts only once pps_i has been seen low since the release, so a level
+    that was already high there makes no edge, and the first rise after the
+    release is the first edge.
+    """
+    return [r + delay for r in rises if r > start]
+
 
 class TimeLine:
     """Time shown on time_o in every clock, from the clock after the reset release on.

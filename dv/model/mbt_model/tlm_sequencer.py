@@ -62,3 +62,16 @@ def wait_clocks(source, cause, settings):
 def sweep_offset(index):
     """Step offset k of sweep step i in centre-out order."""
     return 0 if index == 0 else ((index + 1) // 2 if index % 2 else -(index // 2))
+
+
+SETTLE_MAX = 65535
+
+
+def settled(clocks_since_clear, settings):
+    """STATUS.SETTLED, which the status packet repeats as TIMING_SETTLED.
+
+    The settle count adds one every SYMBOL_CLOCKS clocks from the last clear of
+    the loops and holds at 65,535. A sweep step does not restart it.
+    """
+    count = min(clocks_since_clear // settings["symbol_clocks"], SETTLE_MAX)
+    return count >= settings["timing_settle"]
