@@ -35,6 +35,15 @@ module mbt_pps_source (
     enabled = 1'b0;
   endtask
 
+  // Level set by hand with the periodic source off. A call before the first
+  // clock edge sets the level seen from power-on.
+  task automatic hold(input bit level);
+    enabled = 1'b0;
+    high_left = 0;
+    if (level && pps_o !== 1'b1) edges.push_back(cycle);
+    pps_o = level;
+  endtask
+
   // Next edge one clock late, later edges back on the grid
   task automatic late_edge();
     next_edge = next_edge + 1;

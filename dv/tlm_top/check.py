@@ -132,8 +132,8 @@ class StateLine:
 
 def time_events(marks, epoch_start, epoch_end, delay):
     """PPS edges after the synchronizer and the time register writes, as TimeLine events."""
-    events = [(edge + delay, "edge", 1) for edge in marks["pps_edge"]
-              if epoch_start <= edge + delay < epoch_end]
+    events = [(edge, "edge", 1) for edge in tp.counted_edges(marks["pps_edge"], epoch_start, delay)
+              if edge < epoch_end]
     names = {regs.addr("PPS_PERIOD"): "period", regs.addr("PPS_WINDOW"): "window",
              regs.addr("PPS_REARM"): "rearm", regs.addr("SECONDS"): "seconds"}
     for access in marks["apb"]:
@@ -807,6 +807,59 @@ def check_sweep(expect, state, status, marks, failures):
             failures.add(f"sweep passed step {earlier[0]}, which holds the carrier, before step {index}")
 
 
+# ---------------------------------------------------------------------------
+# time registers
+# ---------------------------------------------------------------------------
+
+def time_reads(marks, epoch_start, epoch_end):
+    """(access clock, seconds, ticks, free) of each TIME_SECONDS read and the TIME_TICKS read after it."""
+    reads = []
+    accesses = [a for a in marks["apb"] if epoch_start < a["cycle"] < epoch_end and not a["write"]]
+    for first, second in zip(accesses, accesses[1:]):
+        if first["addr"] == regs.addr("TIME_SECONDS") and second["addr"] == regs.addr("TIME_TICKS"):
+            reads.append((first["cycle"], first["data"], second["data"] & FULL30,
+                          second["data"] >> 30 & 1))
+    return reads
+
+
+def check_time(failures):
+    """TIME_SECONDS and TIME_TICKS against the model's time line in every epoch.
+
+    The offset of the time line from the release and the PPS synchronizer's
+    delay are free constants, one pair for the whole run.
+    """
+    marks = read_observed(OUT / "observed.txt")
+    releases = marks["release"]
+    end = marks["end"][-1] if marks["end"] else None
+    if end is None or not releases:
+        failures.add("observed.txt lacks the release or the end")
+        return
+    epochs = []
+    for release in releases:
+        epoch_end = min([c for c in marks["reset"] if c > release] + [end])
+        reads = time_reads(marks, release, epoch_end)
+        if len(reads) < 2:
+            failures.add(f"{len(reads)} time reads in the epoch from {release}")
+            return
+        epochs.append((release, epoch_end, reads))
+    first_miss = None
+    for delay in range(1, 7):
+        for start in sorted(range(-4, 5), key=abs):
+            misses = []
+            for release, epoch_end, reads in epochs:
+                line = tp.TimeLine(release + start, time_events(marks, release, epoch_end, delay))
+                misses += [(r, line.at(r[0])) for r in reads if line.at(r[0]) != r[1:]]
+            if not misses:
+                info(f"{sum(len(e[2]) for e in epochs)} time reads fit the time line "
+                     f"{start} clocks after the release, PPS delay {delay} clocks")
+                return
+            if delay == 2 and start == 0:
+                first_miss = misses[0]
+    (cycle, seconds, ticks, free), wanted = first_miss
+    failures.add(f"no time line fits the time reads; with PPS delay 2 the read at {cycle} gives "
+                 f"seconds {seconds}, ticks {ticks}, free running {free}, the model {wanted}")
+
+
 def main():
     global OUT
     parser = argparse.ArgumentParser()
@@ -819,6 +872,8 @@ def main():
     failures = Failures()
     if expect.get("kind") == "plan":
         check_plan(expect, failures)
+    elif expect.get("kind") == "time":
+        check_time(failures)
     elif expect.get("commit_cases"):
         refused = sum(1 for _, fail in expect["commit_cases"] if fail)
         info(f"{len(expect['commit_cases'])} commit cases, {refused} refused by the model")

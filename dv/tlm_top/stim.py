@@ -841,6 +841,8 @@ def main():
         script, outcomes = commit_script()
         script.save(out / "script.txt")
         write_expect(out, {"test": name, "kind": "regs", "commit_cases": outcomes})
+    elif name == "reset_pps_high":
+        write_expect(out, {"test": name, "kind": "time"})
     elif name not in ("reg_w1c", "reg_flag_clear_race"):
         print(f"unknown test {name}")
         return 1

@@ -200,6 +200,7 @@ module tb_tlm_top;
   `MBT_TEST("reg_flag_clear_race", test_reg_flag_clear_race())
   `MBT_TEST("reset_first_access", test_reset_first_access())
   `MBT_TEST("reset_mid_traffic", test_reset_mid_traffic())
+  `MBT_TEST("reset_pps_high", test_reset_pps_high())
   `MBT_TEST("lock_bpsk", test_plan())
   `MBT_TEST("lock_qpsk", test_plan())
   `MBT_TEST("lock_r38_qpsk", test_plan())

@@ -3,6 +3,7 @@
 localparam int unsigned FLAG_VALID_GAP = 8;
 localparam int unsigned FLAG_COMMIT_REFUSED = 10;
 localparam int unsigned FLAG_PPS = 18;
+localparam int unsigned FLAG_PPS_REJECT = 19;
 localparam int unsigned FLAG_PPS_MISSING = 20;
 localparam logic [31:0] FLAGS_DEFINED = 32'h007F_FFFF;
 

@@ -116,3 +116,86 @@ task automatic test_reset_mid_traffic();
   reg_write("FE_PHASE", 32'h0);
   run_script(path("after.txt"));
 endtask
+
+// PPS held high across a reset
+
+localparam logic [31:0] PPS_FLAGS = (32'h1 << FLAG_PPS) | (32'h1 << FLAG_PPS_REJECT);
+localparam int unsigned FREE_RUNNING_BIT = 30;
+
+// TIME_SECONDS first, so that TIME_TICKS returns the capture of this read.
+// check.py compares both with the model's time line.
+task automatic read_time(output logic [31:0] ticks);
+  logic [31:0] seconds;
+  reg_read("TIME_SECONDS", seconds);
+  reg_read("TIME_TICKS", ticks);
+endtask
+
+task automatic expect_no_edge(input string where);
+  logic [31:0] ticks;
+  reg_expect("FLAGS", '0, PPS_FLAGS);
+  read_time(ticks);
+  check(ticks[FREE_RUNNING_BIT] === 1'b1, $sformatf("FREE_RUNNING 0 %s", where));
+endtask
+
+task automatic expect_edge(input string where);
+  logic [31:0] ticks;
+  reg_expect("FLAGS", 32'h1 << FLAG_PPS, PPS_FLAGS);
+  read_time(ticks);
+  check(ticks[FREE_RUNNING_BIT] === 1'b0, $sformatf("FREE_RUNNING 1 %s", where));
+endtask
+
+// From the release, pps_i stays high for high_clocks and then low until a
+// real rise. The first access starts in the first clock after the release.
+task automatic pps_after_release(input int unsigned high_clocks);
+  longint unsigned fall_cycle = release_cycle + high_clocks;
+  logic [31:0] data;
+  logic slverr;
+
+  u_apb.at_edge();
+  u_apb.transfer(1'b0, addr_of("FLAGS"), '0, '0, data, slverr);
+  observe($sformatf("apb R %03h %08h 0 %0b %0d", addr_of("FLAGS"), data, slverr, cycle - 1));
+  check_first_end();
+  check(slverr == 1'b0 && (data & PPS_FLAGS) == '0, $sformatf(
+        "first FLAGS read after reset returned %08h err %0b", data, slverr));
+
+  while (cycle + 400 < fall_cycle) begin
+    expect_no_edge("with pps_i high since the reset");
+    repeat (300) @(posedge clk);
+    #(DRIVE_DELAY);
+  end
+  while (cycle < fall_cycle) @(posedge clk);
+  #(DRIVE_DELAY);
+  u_pps.hold(1'b0);
+  observe("mark pps low");
+
+  repeat (500) @(posedge clk);
+  #(DRIVE_DELAY);
+  expect_no_edge("after pps_i fell");
+  repeat (200) @(posedge clk);
+  #(DRIVE_DELAY);
+  u_pps.hold(1'b1);
+  observe("mark pps rise");
+  repeat (50) @(posedge clk);
+  #(DRIVE_DELAY);
+  expect_edge("after the first real rise");
+endtask
+
+// The PPS source is not reset with the block. pps_i is high from before the
+// power-on reset, and later from an accepted edge through a second reset.
+task automatic test_reset_pps_high();
+  #(5ps);
+  u_pps.hold(1'b1);
+  start_samples();
+  repeat (10) @(posedge clk);
+  release_reset();
+  pps_after_release($urandom_range(4500, 1500));
+
+  repeat (100) @(posedge clk);
+  assert_reset();
+  observe("mark reset with pps high");
+  repeat (20) @(posedge clk);
+  release_reset();
+  pps_after_release($urandom_range(4500, 1500));
+  repeat (100) @(posedge clk);
+  #(DRIVE_DELAY);
+endtask
