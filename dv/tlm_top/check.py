@@ -23,6 +23,7 @@ EVENT_SLACK = 3  # clocks between an event's trigger and the state change on the
 FREQ_TOLERANCE_HZ = 2000.0
 TIMING_TOLERANCE = 0.25  # symbols between the on-time instant and the symbol centre, plus
 # half a matched-filter sample, since the clock of a symbol does not show its fraction mu
+PLACE_CLOCKS = 32  # clocks after a trigger within which the next one may find its place taken
 LOCKED_SETTLE = 200  # symbols after TRACK before the NCO is held to the carrier
 FULL30 = (1 << 30) - 1
 
@@ -437,6 +438,9 @@ def check_events(expect, events, state, marks, restarts, epoch, failures):
     if got and got[0][0] != "IDLE":
         failures.add(f"first event {got[0]} does not leave IDLE")
     wanted = expect.get("events")
+    if expect.get("close_events_drop"):
+        check_events_on_taps(wanted, events, got, state, failures)
+        return
     if wanted is not None and epoch == 0 and [list(g) for g in got] != wanted:
         failures.add(f"events {got}, expected {[tuple(w) for w in wanted]}")
     prefix = expect.get("events_prefix")
@@ -510,6 +514,34 @@ def check_events(expect, events, state, marks, restarts, epoch, failures):
                 info(f"restart applied {e['cycle'] - access[-1]} clocks after its COMMIT")
 
 
+def check_events_on_taps(wanted, events, got, state, failures):
+    """The wanted transitions on the loop-control taps, with the event packets.
+
+    A change within PLACE_CLOCKS of the one before may find the event place
+    taken, so its packet may be missing, and only then.
+    """
+    changes = state.changes()
+    if [[before, after] for _, before, after in changes] != [w[:2] for w in wanted]:
+        failures.add(f"loop control changes {[(c, b, a) for c, b, a in changes]}, expected "
+                     f"{[tuple(w[:2]) for w in wanted]}")
+        return
+    k = 0
+    previous = None
+    for (cycle, before, after), w in zip(changes, wanted):
+        if k < len(got) and list(got[k]) == w:
+            if events[k]["cycle"] is not None and abs(events[k]["cycle"] - cycle) > EVENT_SLACK:
+                failures.add(f"event {got[k]} at {events[k]['cycle']}, loop control changes at {cycle}")
+            k += 1
+        elif previous is None or cycle - previous >= PLACE_CLOCKS:
+            failures.add(f"no event packet {tuple(w)} for the change at {cycle}")
+        else:
+            info(f"event {tuple(w)} at {cycle}, {cycle - previous} clocks after the one before, "
+                 f"was not sent")
+        previous = cycle
+    if k != len(got):
+        failures.add(f"event packets {got[k:]} match no wanted change")
+
+
 def check_status_reads(marks, state, events, epoch_start, epoch_end, failures):
     for access in marks["apb"]:
         if access["write"] or access["addr"] != regs.addr("STATUS") or access["err"]:
@@ -552,6 +584,8 @@ def check_status_packets(expect, status, records, line, state, enables, sym_cycl
             failures.add(f"status packet {p['sequence']}: ENABLE {p['enable']}")
         if p["modulation"] != settings["modulation"]:
             failures.add(f"status packet {p['sequence']}: MODULATION {p['modulation']}")
+        if expect.get("timing_settled"):
+            check_settled(p, cycle, settings, state, marks, failures)
         requested = any(0 <= cycle - r <= 8 for r in requests)
         if not requested:
             interval_cycles.append(cycle)
@@ -591,6 +625,31 @@ def check_status_packets(expect, status, records, line, state, enables, sym_cycl
         if len(interval_cycles) < 2 and len(sym_cycles) > 3 * interval:
             failures.add(f"{len(interval_cycles)} status packets by interval over {len(sym_cycles)} "
                          f"symbols at STATUS_INTERVAL {interval}")
+
+
+def check_settled(p, cycle, settings, state, marks, failures):
+    """TIMING_SETTLED against the model's settle count and the last STATUS read before it."""
+    clears = [c for c in state.pulses["clear"] if c <= cycle]
+    if not clears:
+        failures.add(f"status packet {p['sequence']} at {cycle} comes before any clear of the loops")
+        return
+    since = cycle - clears[-1]
+    wanted = seq.settled(since, settings)
+    near = abs(since - settings["timing_settle"] * settings["symbol_clocks"]) <= EDGE
+    if not near and p["timing_settled"] != wanted:
+        failures.add(f"status packet {p['sequence']} at {cycle}: TIMING_SETTLED "
+                     f"{p['timing_settled']}, {since} clocks after the clear the model says "
+                     f"{int(wanted)}")
+    reads = [a for a in marks["apb"] if not a["write"] and not a["err"]
+             and a["addr"] == regs.addr("STATUS") and clears[-1] < a["cycle"] < cycle]
+    if reads and not near:
+        register = regs.status_field(reads[-1]["data"], "SETTLED")
+        if p["timing_settled"] != register:
+            failures.add(f"status packet {p['sequence']} at {cycle}: TIMING_SETTLED "
+                         f"{p['timing_settled']}, STATUS.SETTLED read {register} at "
+                         f"{reads[-1]['cycle']}")
+    info(f"status packet {p['sequence']} at {cycle}: TIMING_SETTLED {p['timing_settled']}, "
+         f"{since} clocks after the clear")
 
 
 # ---------------------------------------------------------------------------

@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
+from mbt_model import nco  # noqa: E402
 from mbt_model import tlm_config as tc  # noqa: E402
 from mbt_model import tlm_design as td  # noqa: E402
 from mbt_model import tlm_if as ti  # noqa: E402
@@ -389,6 +390,115 @@ def commit_script():
     s.write("COMMIT", 3)
     s.read("COMMIT", 0)
     return s, outcomes
+
+
+def host_load(nominal, rate, fmin, fmax):
+    """NCO frequency and rate after a host load, and whether the load was clamped."""
+    if nominal < fmin:
+        return fmin, 0, True
+    if nominal > fmax:
+        return fmax, 0, True
+    return nominal, rate, False
+
+
+def limits_nominal(fmin, fmax, nominal, rate):
+    words = {}
+    for low, high, value in (("FE_FMIN_LO", "FE_FMIN_HI", fmin), ("FE_FMAX_LO", "FE_FMAX_HI", fmax),
+                             ("SEQ_NOMINAL_LO", "SEQ_NOMINAL_HI", nominal)):
+        words[low] = value & FULL
+        words[high] = (value >> 32) & FULL
+    words["SEQ_NOMINAL_RATE"] = rate & FULL
+    return words
+
+
+def load_check(s, fmin, fmax, nominal, rate):
+    freq, rate, clamped = host_load(nominal, rate, fmin, fmax)
+    if nco.clamp_trip(freq & ((1 << 64) - 1), fmin & ((1 << 64) - 1), fmax & ((1 << 64) - 1))[0]:
+        raise SystemExit("the loaded frequency lies in the NCO's own clamp guard")
+    s.wait(20)
+    s.read("NCO_FREQ_LO", freq)
+    s.read("NCO_FREQ_HI", freq >> 32)
+    s.read("NCO_RATE", rate)
+    clamp = 1 << regs.FLAG_BITS["CLAMP_HIT"]
+    s.read("FLAGS", clamp if clamped else 0, clamp)
+
+
+def commit_load_script(rng):
+    """Two COMMITs in IDLE. The second moves both limits above the first upper
+    limit and puts the nominal between the new ones."""
+    s = Script()
+    words = regs.reset_values()
+    lo = int(rng.integers(-(2**61), 2**40))
+    hi = lo + int(rng.integers(2**42, 2**60))
+    steps = ((lo, hi, (lo + hi) // 2, 0), (hi + 2**39, hi + 2**39 + 2**41, hi + 2**40, 0))
+    for fmin, fmax, nominal, rate in steps:
+        s.note(f"limits {fmin:#x} to {fmax:#x}, nominal {nominal:#x}")
+        for name, value in limits_nominal(fmin, fmax, nominal, rate).items():
+            s.write(name, value)
+            words[name] = value
+        s.read("SHADOW_CHECK", regs.checks(words))
+        s.write("FLAGS", (1 << len(regs.FLAG_NAMES)) - 1)
+        s.write("COMMIT", 1)
+        load_check(s, fmin, fmax, nominal, rate)
+    s.read("STATUS", regs.STATE["IDLE"], 0x7)
+    return s
+
+
+def zero_samples(path, count):
+    ti.write_adc(path, ti.to_words(np.zeros((count, ti.CHANNELS))))
+
+
+def reset_plan(name, fields):
+    """A run of zero ADC words from the reset set with a few fields moved."""
+    s, words = setup_script(fields)
+    expect = {"test": name, "kind": "plan", "channel": 0, "ratio": regs.get(words, "CIC_RATIO"),
+              "halfbands": 0, "phases": [], "settings": active_fields(words),
+              "min_symbol_packets": 0, "max_drops": 0}
+    return s, expect
+
+
+def lock_hold_plan(name, out):
+    """The lock detector with a threshold that the zero input always meets and
+    an unlock threshold that no metric reaches, through the load and handover."""
+    fields = {"CONV_THRESH": 1, "CONV_DWELL": 0, "TIMING_SETTLE": 20, "LOCK_THRESH": 0,
+              "UNLOCK_THRESH": 0x8000, "LOCK_DWELL": 1, "UNLOCK_DWELL": 1, "HANDOVER_UPDATES": 0}
+    s, expect = reset_plan(name, fields)
+    s.write("CONTROL", 1)
+    s.mark("enable")
+    s.wait(20_000)
+    s.read("STATUS", regs.STATE["TRACK"], 0x7)
+    s.wait(5000)
+    lost = 1 << regs.FLAG_BITS["LOCK_LOST"]
+    s.read("FLAGS", 0, lost)
+    s.read("STATUS", regs.STATE["TRACK"], 0x7)
+    s.wait(1000)
+    s.read("STATUS", regs.STATE["TRACK"], 0x7)
+    s.read("FLAGS", 0, lost)
+    expect["events"] = [["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
+                        ["LOCK", "TRACK", "LOCKED"]]
+    # The detector is in lock at the handover, so TRACK follows LOCK in the
+    # next clock and its event may find the event place still taken.
+    expect["close_events_drop"] = True
+    finish(s).save(out / "plan.txt")
+    zero_samples(out / "adc.txt", 40_000)
+    write_expect(out, expect)
+
+
+def settled_plan(name, out):
+    """TIMING_SETTLED in a status packet requested once STATUS.SETTLED is set."""
+    s, expect = reset_plan(name, {"TIMING_SETTLE": 4})
+    s.write("CONTROL", 1)
+    s.mark("enable")
+    s.wait(20_000)
+    settled = 1 << regs.STATUS_FIELDS["SETTLED"][0]
+    s.read("STATUS", settled | regs.STATE["PULL_IN"], settled | 0x7)
+    s.write("STATUS_REQUEST", 1)
+    s.packets(STATUS, 1, 2000)
+    expect["events"] = [["IDLE", "PULL_IN", "ENABLE"]]
+    expect["timing_settled"] = True
+    finish(s).save(out / "plan.txt")
+    zero_samples(out / "adc.txt", 24_000)
+    write_expect(out, expect)
 
 
 # ---------------------------------------------------------------------------
@@ -828,6 +938,12 @@ def main():
     name = opts.test
     if plan_test(name, opts.seed, out):
         return 0
+    if name == "lock_load_handover":
+        lock_hold_plan(name, out)
+        return 0
+    if name == "status_settled":
+        settled_plan(name, out)
+        return 0
     quiet_samples(out / "adc.txt", rng)
     if name in ("reg_reset", "reset_first_access"):
         reset_script().save(out / "script.txt")
@@ -841,6 +957,8 @@ def main():
         script, outcomes = commit_script()
         script.save(out / "script.txt")
         write_expect(out, {"test": name, "kind": "regs", "commit_cases": outcomes})
+    elif name == "commit_limits_load":
+        commit_load_script(rng).save(out / "script.txt")
     elif name == "reset_pps_high":
         write_expect(out, {"test": name, "kind": "time"})
     elif name not in ("reg_w1c", "reg_flag_clear_race"):

@@ -198,6 +198,7 @@ module tb_tlm_top;
   `MBT_TEST("reg_commit", test_script_after_reset())
   `MBT_TEST("reg_w1c", test_reg_w1c())
   `MBT_TEST("reg_flag_clear_race", test_reg_flag_clear_race())
+  `MBT_TEST("commit_limits_load", test_script_after_reset())
   `MBT_TEST("reset_first_access", test_reset_first_access())
   `MBT_TEST("reset_mid_traffic", test_reset_mid_traffic())
   `MBT_TEST("reset_pps_high", test_reset_pps_high())
@@ -215,5 +216,7 @@ module tb_tlm_top;
   `MBT_TEST("sweep_centre", test_plan())
   `MBT_TEST("status_events", test_plan())
   `MBT_TEST("symbol_drops", test_plan())
+  `MBT_TEST("lock_load_handover", test_plan())
+  `MBT_TEST("status_settled", test_plan())
 
 endmodule
