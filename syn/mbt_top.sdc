@@ -6,8 +6,9 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
 # A fifth of the period is left outside the block on both sides. Every input
-# but the clock, the reset and PPS included, gets a delay, so that a unit
-# synthesized alone with this file is constrained the same way.
+# but the clock gets a delay, rst_ni and pps_i included, because in a unit
+# laid out alone these are the outputs of the reset and PPS synchronizers and
+# are timed like any other register output.
 set_input_delay -clock clk -max 330 [all_inputs -no_clocks]
 set_input_delay -clock clk -min 30 [all_inputs -no_clocks]
 set_output_delay -clock clk -max 330 [all_outputs]
@@ -20,18 +21,21 @@ set_load 2.0 [all_outputs]
 # layout is then off by a few hundred picoseconds on those paths.
 set_max_fanout 16 [current_design]
 
-# Asynchronous inputs
-# The reset input is asserted asynchronously and released through the
-# two-flop reset synchronizer, so no path from the port has a timing
-# requirement. At the top only the synchronizer flops see it.
-set_false_path -from [get_ports rst_ni]
-
-# PPS arrives at any time and enters through a two-flop synchronizer, so its
-# first flop is allowed to go metastable. Units synthesized alone have no PPS
-# port, hence the check.
-set pps_port [get_ports -quiet pps_i]
-if {[llength $pps_port] > 0} {
-  set_false_path -from $pps_port
+# Chip reset and PPS pins
+# Only mbt_top and mbt_tlm_top hold the synchronizers u_reset_sync and
+# u_pps_sync, and only there are rst_ni and pps_i pins of the chip. The paths
+# from these pins into the synchronizers are cut, because reset is released
+# and PPS arrives at any time and the first flop of each is allowed to go
+# metastable. In a unit the same port names carry synchronized signals, so
+# nothing is cut there. The checks on the cell lists matter, because an
+# exception with an empty -to list would cut every path from the port.
+set reset_sync_cells [get_cells -quiet u_reset_sync/*]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $reset_sync_cells
+}
+set pps_sync_cells [get_cells -quiet u_pps_sync/*]
+if {[llength $pps_sync_cells] > 0} {
+  set_false_path -from [get_ports pps_i] -to $pps_sync_cells
 }
 
 # Reset tree before placement
