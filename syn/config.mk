@@ -35,6 +35,10 @@ export TNS_END_PERCENT ?= 100
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
+# Recovery and removal checks in every step that times or repairs
+MBT_TIMED_STEPS = FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE FINAL_REPORT
+$(foreach step,$(MBT_TIMED_STEPS),$(eval export PRE_$(step)_TCL = $(PNR_ROOT)/syn/pnr/checks.tcl))
+
 # Hold repair with a wider buffer budget, after the clock tree
 export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/hold.tcl
 

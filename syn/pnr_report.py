@@ -2,11 +2,14 @@
 """Layout figures of each unit, read from the reports of the flow."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+LABELS = {"setup": "setup", "hold": "hold", "recovery": "recov", "removal": "remov"}
 
 
 class Missing(Exception):
@@ -25,7 +28,7 @@ def signoff_figures(path):
         words = line.split()
         if not words:
             continue
-        if words[0] in ("setup", "hold") and len(words) == 3:
+        if words[0] in CHECKS and len(words) == 3:
             key, value = f"{words[0]} {words[1]}", words[2]
         elif len(words) == 2:
             key, value = words
@@ -35,11 +38,17 @@ def signoff_figures(path):
             figures[key] = float(value)
         except ValueError:
             raise Missing(f"{path}: '{value}' of {key} is not a number") from None
-    wanted = ["cells", "area", "utilization", "unrouted"]
-    wanted += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+        if not math.isfinite(figures[key]):
+            raise Missing(f"{path}: '{value}' of {key} is not a number")
+    wanted = ["cells", "area", "utilization", "unrouted", "recovery_removal_checks"]
+    wanted += [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
     for key in wanted:
         if key not in figures:
             raise Missing(f"{path}: no figure for {key}")
+    # Without the switch the timer leaves the asynchronous pins out, and the
+    # figures above would not cover the release of reset
+    if figures["recovery_removal_checks"] != 1:
+        raise Missing(f"{path}: recovery and removal were not checked")
     return figures
 
 
@@ -76,9 +85,11 @@ def main():
     if len(sys.argv) < 2:
         print("usage: pnr_report.py build/pnr/UNIT..", file=sys.stderr)
         return 2
-    header = ["unit", "cells", "area um2", "util %", "setup WC", "hold WC",
-              "setup BC", "hold BC", "DRC", "unrouted"]
-    print("{:<11}{:>9}{:>10}{:>8}{:>10}{:>9}{:>10}{:>9}{:>6}{:>10}".format(*header))
+    slack_columns = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
+    header = ["unit", "cells", "area um2", "util %"] + [
+        f"{LABELS[check]} {corner}" for corner in CORNERS for check in CHECKS] + ["DRC", "unrouted"]
+    row_format = "{:<11}{:>9}{:>10}{:>8}" + "{:>10}" * len(slack_columns) + "{:>6}{:>10}"
+    print(row_format.format(*header))
     missing = False
     misses = []
     commits = []
@@ -90,13 +101,13 @@ def main():
             print(f"{folder.name:<11}figures missing: {error}")
             missing = True
             continue
-        print("{:<11}{:>9.0f}{:>10.1f}{:>8.1f}{:>10.1f}{:>9.1f}{:>10.1f}{:>9.1f}{:>6d}{:>10.0f}".format(
-            folder.name, row["cells"], row["area"], row["utilization"],
-            row["setup WC"], row["hold WC"], row["setup BC"], row["hold BC"],
-            row["drc"], row["unrouted"]))
+        print(row_format.format(
+            folder.name, f"{row['cells']:.0f}", f"{row['area']:.1f}", f"{row['utilization']:.1f}",
+            *[f"{row[column]:.1f}" for column in slack_columns],
+            row["drc"], f"{row['unrouted']:.0f}"))
         commits.append((folder.name, row["rtl"]))
         for corner in CORNERS:
-            for check in ("setup", "hold"):
+            for check in CHECKS:
                 if row[f"{check} {corner}"] < 0:
                     misses.append(f"{folder.name}: {check} slack at {corner}")
         if row["drc"] > 0:

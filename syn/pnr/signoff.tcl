@@ -21,9 +21,42 @@ puts $channel [format "area %.1f" $cell_area]
 puts $channel [format "utilization %.1f" [expr {100.0 * $cell_area / $core_um2}]]
 
 # Worst slack per corner
+# Setup and hold are the worst of every check, and recovery and removal the
+# worst at the asynchronous pins alone. A check with no timed path is written
+# as none, which the report reads as a missing figure.
+puts $channel "recovery_removal_checks $::sta_recovery_removal_checks_enabled"
+
+proc slack_text {slack} {
+  if {$slack eq "" || $slack >= 1e29} {
+    return none
+  }
+  return [format %.1f $slack]
+}
+
+proc async_slack {delay corner} {
+  set ends [find_timing_paths -path_group asynchronous -path_delay $delay \
+    -corner $corner -group_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return ""
+  }
+  return [get_property [lindex $ends 0] slack]
+}
+
 foreach corner $::env(CORNERS) {
-  puts $channel [format "setup %s %.1f" $corner [sta::worst_slack -max -corner $corner]]
-  puts $channel [format "hold %s %.1f" $corner [sta::worst_slack -min -corner $corner]]
+  puts $channel "setup $corner [slack_text [sta::worst_slack -max -corner $corner]]"
+  puts $channel "hold $corner [slack_text [sta::worst_slack -min -corner $corner]]"
+  puts $channel "recovery $corner [slack_text [async_slack max $corner]]"
+  puts $channel "removal $corner [slack_text [async_slack min $corner]]"
+}
+
+# Worst paths at the asynchronous pins
+set async_file $::env(REPORTS_DIR)/6_async.rpt
+close [open $async_file w]
+foreach corner $::env(CORNERS) {
+  report_checks -path_group asynchronous -path_delay min_max -corner $corner \
+    -group_path_count 5 -format end >> $async_file
+  report_checks -path_group asynchronous -path_delay min -corner $corner \
+    >> $async_file
 }
 
 # Signal nets with two or more pins and no wire
