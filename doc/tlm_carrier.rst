@@ -397,7 +397,9 @@ consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
 the detector unlocks when the count reaches ``max(unlock_dwell, 1)``. Both
 counts clear on every change of state and on the clears of L, and they stop at
 65,535. ``ctrl.clear`` also puts the detector out of lock, so a restart never
-starts in lock. The thresholds are Q1.15 two's complement and the unlock threshold
+starts in lock. A load or a handover keeps the state, because the sequencer
+reads a detector that drops out of lock in LOCK or TRACK as a lost lock and
+freezes the loops in HOLD. The thresholds are Q1.15 two's complement and the unlock threshold
 must lie below the lock threshold. ``status.carrier_locked`` is the state.
 
 The per-symbol phase noise sets the metric, not the loop's phase error. For
@@ -517,7 +519,8 @@ mbt_tlm_band_edge  cfg.filter, clear or load              on the AGC output, so 
                                                           starts from the new NCO
 mbt_tlm_timing     cfg.timing, run, hold, clear           on the matched-filter output
 mbt_tlm_carrier    cfg.carrier, ctrl, symbols, be_error   drives nco_cmd_o
-mbt_tlm_lock       cfg.lock, ctrl, lock input
+mbt_tlm_lock       cfg.lock, run, clear, load, handover   on the Costas lock input, a load or a handover
+                                                          restarts the average and keeps the state
 mbt_tlm_esn0       cfg.lock.esn0_block_log2, ctrl         on the symbols
 =================  =====================================  ===============================================
 
@@ -592,7 +595,8 @@ Assertions
 * ``nco_cmd_o.valid`` is never asserted with ``ctrl_i.hold`` and every write
   is a load-mode write of frequency and rate.
 * A second-order Costas update leaves rho at zero.
-* The lock state changes only on a metric test or a clear.
+* The lock state changes only on a metric test or a clear, and a load or a
+  handover leaves it as it was.
 * The alarm average stays within its range, and the convergence and alarm
   averages never run together.
 * The Es/N0 logs come out on their fixed steps, and a block end never

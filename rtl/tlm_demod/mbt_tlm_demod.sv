@@ -136,15 +136,16 @@ module mbt_tlm_demod
   );
 
   mbt_tlm_lock u_lock (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cfg_i   (cfg_i.lock),
-      .run_i   (ctrl_i.run),
-      .clear_i (ctrl_i.clear || ctrl_i.load || ctrl_i.handover),
-      .update_i(lock_valid),
-      .cos_i   (lock_cos),
-      .metric_o(lock_metric),
-      .locked_o(carrier_locked)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i.lock),
+      .run_i    (ctrl_i.run),
+      .clear_i  (ctrl_i.clear),
+      .restart_i(ctrl_i.load || ctrl_i.handover),
+      .update_i (lock_valid),
+      .cos_i    (lock_cos),
+      .metric_o (lock_metric),
+      .locked_o (carrier_locked)
   );
 
   mbt_tlm_esn0 u_esn0 (

@@ -2,7 +2,9 @@
 //
 // The receiver's running average turns the cos(M phi) of each symbol into the
 // lock metric. Each new metric is tested once, and the state changes only
-// after a dwell of consecutive metrics on the far side of its threshold.
+// after a dwell of consecutive metrics on the far side of its threshold. A
+// clear restarts the average and the dwell and puts the detector out of lock,
+// while a restart keeps the state.
 module mbt_tlm_lock
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
@@ -12,6 +14,7 @@ module mbt_tlm_lock
     input  tlm_lock_cfg_t      cfg_i,
     input  logic               run_i,
     input  logic               clear_i,
+    input  logic               restart_i,
     input  logic               update_i,
     input  logic signed [15:0] cos_i,
     output logic signed [15:0] metric_o,
@@ -22,12 +25,15 @@ module mbt_tlm_lock
 
   localparam int unsigned METRIC_DELAY = 3;
 
+  logic restart;
   logic unused_locked;
+
+  assign restart = clear_i || restart_i;
 
   mbt_lock_detect u_average (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
+      .clear_i        (restart),
       .update_i       (update_i && run_i),
       .cos_i          (cos_i),
       .avg_shift_i    (cfg_i.avg_shift),
@@ -57,10 +63,14 @@ module mbt_tlm_lock
       test_q   <= '0;
       count_q  <= '0;
       locked_o <= 1'b0;
-    end else if (clear_i) begin
-      test_q   <= '0;
-      count_q  <= '0;
-      locked_o <= 1'b0;
+    end else if (restart) begin
+      // A load or a handover keeps the state, because the sequencer would
+      // read a lock dropped there as a lost lock and freeze the loops
+      test_q  <= '0;
+      count_q <= '0;
+      if (clear_i) begin
+        locked_o <= 1'b0;
+      end
     end else begin
       test_q <= {test_q[METRIC_DELAY-2:0], update_i && run_i};
       if (test_q[METRIC_DELAY-1]) begin
@@ -79,6 +89,10 @@ module mbt_tlm_lock
   `MBT_ASSERT_KNOWN(locked_known_a, locked_o, clk_i, rst_ni)
   `MBT_ASSERT(change_on_test_a, (locked_o != $past(locked_o)) |-> $past(test_q[METRIC_DELAY-1] || clear_i),
               clk_i, rst_ni)
+  `MBT_ASSERT(unlock_on_clear_a, clear_i |=> !locked_o, clk_i, rst_ni)
+  `MBT_ASSERT(keep_on_restart_a, restart_i && !clear_i |=> locked_o == $past(locked_o), clk_i,
+              rst_ni)
+  `MBT_ASSERT(restart_empties_tests_a, restart |=> test_q == '0 && count_q == '0, clk_i, rst_ni)
   `MBT_ASSERT(update_spacing_a, (update_i && run_i) |-> test_q == '0, clk_i, rst_ni)
   `MBT_COVER(lock_c, !locked_o ##1 locked_o, clk_i, rst_ni)
   `MBT_COVER(unlock_c, locked_o ##1 !locked_o, clk_i, rst_ni)
