@@ -533,6 +533,8 @@ clk_i, rst_ni      in     logic                   600 MHz, asynchronous active-l
 cfg_i              in     tlm_demod_cfg_t
 ctrl_i             in     tlm_loop_ctrl_t         levels run, fll, costas, hold; pulses handover,
                                                   load, clear
+settled_i          in     logic                   ``settled_o`` of the sequencer, shown as
+                                                  status_o.timing_settled
 sample_i           in     tlm_chain_sample_t      chain output at the matched-filter rate
 nco_status_i       in     nco_status_t            sampled at a reload, clamp_hit arms one
 nco_cmd_o          out    nco_cmd_t               load-mode writes, never while ctrl_i.hold
@@ -553,7 +555,8 @@ be_error           ``be_error.error[23:8]`` of the last band-edge error
 fll_converged      FLL convergence test
 be_alarm           band-edge alarm
 handover_done      handover count reached
-timing_settled     0, because the sequencer counts the settling time itself
+timing_settled     ``settled_i``, high once the settle count of the sequencer has
+                   reached ``TIMING_SETTLE`` (``STATUS.SETTLED``)
 timing_flag        timing integrator past its flag level
 timing_sat         pulse, timing integrator limited
 rate_offset        timing integrator, Q0.32 step units

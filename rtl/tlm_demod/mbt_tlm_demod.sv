@@ -13,6 +13,7 @@ module mbt_tlm_demod
     input  logic              rst_ni,
     input  tlm_demod_cfg_t    cfg_i,
     input  tlm_loop_ctrl_t    ctrl_i,
+    input  logic              settled_i,
     input  tlm_chain_sample_t sample_i,
     input  nco_status_t       nco_status_i,
     output nco_cmd_t          nco_cmd_o,
@@ -179,7 +180,7 @@ module mbt_tlm_demod
     status_o.fll_converged  = fll_converged;
     status_o.be_alarm       = be_alarm;
     status_o.handover_done  = handover_done;
-    status_o.timing_settled = 1'b0;
+    status_o.timing_settled = settled_i;
     status_o.timing_flag    = timing_flag;
     status_o.timing_sat     = timing_sat;
     status_o.rate_offset    = rate_offset;

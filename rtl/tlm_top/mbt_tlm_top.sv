@@ -224,6 +224,7 @@ module mbt_tlm_top
       .rst_ni      (rst_n),
       .cfg_i       (demod_cfg),
       .ctrl_i      (loop_ctrl),
+      .settled_i   (settled),
       .sample_i    (chain_sample),
       .nco_status_i(nco_status),
       .nco_cmd_o   (loop_cmd),
