@@ -399,8 +399,9 @@ counts clear on every change of state and on the clears of L, and they stop at
 65,535. ``ctrl.clear`` also puts the detector out of lock, so a restart never
 starts in lock. A load or a handover keeps the state, because the sequencer
 reads a detector that drops out of lock in LOCK or TRACK as a lost lock and
-freezes the loops in HOLD. The thresholds are Q1.15 two's complement and the unlock threshold
-must lie below the lock threshold. ``status.carrier_locked`` is the state.
+freezes the loops in HOLD. The thresholds are Q1.15 two's complement and the
+unlock threshold must lie below the lock threshold. ``status.carrier_locked``
+is the state.
 
 The per-symbol phase noise sets the metric, not the loop's phase error. For
 ideal symbols the mean and the standard deviation of cos(M phi) per symbol are:
