@@ -397,8 +397,11 @@ consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
 the detector unlocks when the count reaches ``max(unlock_dwell, 1)``. Both
 counts clear on every change of state and on the clears of L, and they stop at
 65,535. ``ctrl.clear`` also puts the detector out of lock, so a restart never
-starts in lock. The thresholds are Q1.15 two's complement and the unlock threshold
-must lie below the lock threshold. ``status.carrier_locked`` is the state.
+starts in lock. A load or a handover keeps the state, because the sequencer
+reads a detector that drops out of lock in LOCK or TRACK as a lost lock and
+freezes the loops in HOLD. The thresholds are Q1.15 two's complement and the
+unlock threshold must lie below the lock threshold. ``status.carrier_locked``
+is the state.
 
 The per-symbol phase noise sets the metric, not the loop's phase error. For
 ideal symbols the mean and the standard deviation of cos(M phi) per symbol are:
@@ -517,7 +520,8 @@ mbt_tlm_band_edge  cfg.filter, clear or load              on the AGC output, so 
                                                           starts from the new NCO
 mbt_tlm_timing     cfg.timing, run, hold, clear           on the matched-filter output
 mbt_tlm_carrier    cfg.carrier, ctrl, symbols, be_error   drives nco_cmd_o
-mbt_tlm_lock       cfg.lock, ctrl, lock input
+mbt_tlm_lock       cfg.lock, run, clear, load, handover   on the Costas lock input, a load or a handover
+                                                          restarts the average and keeps the state
 mbt_tlm_esn0       cfg.lock.esn0_block_log2, ctrl         on the symbols
 =================  =====================================  ===============================================
 
@@ -530,6 +534,8 @@ clk_i, rst_ni      in     logic                   600 MHz, asynchronous active-l
 cfg_i              in     tlm_demod_cfg_t
 ctrl_i             in     tlm_loop_ctrl_t         levels run, fll, costas, hold; pulses handover,
                                                   load, clear
+settled_i          in     logic                   ``settled_o`` of the sequencer, shown as
+                                                  status_o.timing_settled
 sample_i           in     tlm_chain_sample_t      chain output at the matched-filter rate
 nco_status_i       in     nco_status_t            sampled at a reload, clamp_hit arms one
 nco_cmd_o          out    nco_cmd_t               load-mode writes, never while ctrl_i.hold
@@ -550,7 +556,8 @@ be_error           ``be_error.error[23:8]`` of the last band-edge error
 fll_converged      FLL convergence test
 be_alarm           band-edge alarm
 handover_done      handover count reached
-timing_settled     0, because the sequencer counts the settling time itself
+timing_settled     ``settled_i``, high once the settle count of the sequencer has
+                   reached ``TIMING_SETTLE`` (``STATUS.SETTLED``)
 timing_flag        timing integrator past its flag level
 timing_sat         pulse, timing integrator limited
 rate_offset        timing integrator, Q0.32 step units
@@ -592,7 +599,8 @@ Assertions
 * ``nco_cmd_o.valid`` is never asserted with ``ctrl_i.hold`` and every write
   is a load-mode write of frequency and rate.
 * A second-order Costas update leaves rho at zero.
-* The lock state changes only on a metric test or a clear.
+* The lock state changes only on a metric test or a clear, and a load or a
+  handover leaves it as it was.
 * The alarm average stays within its range, and the convergence and alarm
   averages never run together.
 * The Es/N0 logs come out on their fixed steps, and a block end never

@@ -13,6 +13,8 @@ module mbt_tlm_demod
     input  logic              rst_ni,
     input  tlm_demod_cfg_t    cfg_i,
     input  tlm_loop_ctrl_t    ctrl_i,
+    // Low where left open, because the demodulator testbench does not drive it
+    input  logic              settled_i = 1'b0,
     input  tlm_chain_sample_t sample_i,
     input  nco_status_t       nco_status_i,
     output nco_cmd_t          nco_cmd_o,
@@ -136,15 +138,16 @@ module mbt_tlm_demod
   );
 
   mbt_tlm_lock u_lock (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cfg_i   (cfg_i.lock),
-      .run_i   (ctrl_i.run),
-      .clear_i (ctrl_i.clear || ctrl_i.load || ctrl_i.handover),
-      .update_i(lock_valid),
-      .cos_i   (lock_cos),
-      .metric_o(lock_metric),
-      .locked_o(carrier_locked)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i.lock),
+      .run_i    (ctrl_i.run),
+      .clear_i  (ctrl_i.clear),
+      .restart_i(ctrl_i.load || ctrl_i.handover),
+      .update_i (lock_valid),
+      .cos_i    (lock_cos),
+      .metric_o (lock_metric),
+      .locked_o (carrier_locked)
   );
 
   mbt_tlm_esn0 u_esn0 (
@@ -178,7 +181,7 @@ module mbt_tlm_demod
     status_o.fll_converged  = fll_converged;
     status_o.be_alarm       = be_alarm;
     status_o.handover_done  = handover_done;
-    status_o.timing_settled = 1'b0;
+    status_o.timing_settled = settled_i;
     status_o.timing_flag    = timing_flag;
     status_o.timing_sat     = timing_sat;
     status_o.rate_offset    = rate_offset;
