@@ -117,6 +117,23 @@ def clamp_trip(freq, limit_lo, limit_hi):
     return None, 0
 
 
+def steering_load(write, limit_lo, limit_hi):
+    """A load-mode write after the steering clamp, and whether it was clamped.
+
+    The frequency is held to [limit_lo, limit_hi], and a clamped write carries
+    a zero rate so that the NCO stops at the limit.
+    """
+    if write.mode != LOAD or not write.freq_en:
+        return write, False
+    f = signed(write.freq, FREQ_W)
+    low = signed(limit_lo, FREQ_W)
+    high = signed(limit_hi, FREQ_W)
+    if low <= f <= high:
+        return write, False
+    limited = min(max(f, low), high) & FREQ_MASK
+    return NcoWrite(LOAD, True, True, limited, 0), True
+
+
 def run_nco(clocks, valid, writes=None, phase_words=None, limits=None, start=None):
     """Clock-by-clock NCO from reset (or from ``start`` = (phi, f, r)).
 

@@ -14,6 +14,25 @@ def limit_period(value):
     return min(max(value, E_MIN), E_MAX)
 
 
+class PpsEdge:
+    """Rising edges of the synchronized pps_i, one clock at a time.
+
+    The source is not reset with the block, so a level that is high when the
+    reset ends is no edge. An edge counts only once pps_i has been seen low
+    since the reset.
+    """
+
+    def __init__(self):
+        self.seen_low = False
+        self.previous = False
+
+    def step(self, level):
+        edge = bool(level) and not self.previous and self.seen_low
+        self.seen_low = self.seen_low or not level
+        self.previous = bool(level)
+        return edge
+
+
 class Timestamp:
     """Steps one clock at a time; time() is the value shown in the current clock."""
 

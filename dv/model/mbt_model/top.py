@@ -5,6 +5,7 @@ from pathlib import Path
 
 import numpy as np
 
+from . import nco
 from . import regs
 from . import signals
 
@@ -74,6 +75,24 @@ def active_settings(values):
         "fll_avg_shift": regs.unpack("TRK_SUM", values["TRK_SUM"])["FLL_AVG_SHIFT"],
         "lock_dwell": regs.unpack("SEQ_PLL", values["SEQ_PLL"])["LOCK_DWELL"],
     }
+
+
+def host_load(values):
+    """NCO frequency, rate and CLAMP_HIT after a COMMIT of this set accepted in IDLE.
+
+    The host write is clamped with the limits of the same COMMIT. A frequency
+    that then lies inside the NCO's own trip points stays where it was loaded.
+    """
+    lo = regs.wide(values, "FE_FMIN_LO", "FE_FMIN_HI")
+    hi = regs.wide(values, "FE_FMAX_LO", "FE_FMAX_HI")
+    write = nco.NcoWrite(nco.LOAD, True, True,
+                         regs.wide(values, "SEQ_NOMINAL_LO", "SEQ_NOMINAL_HI") & nco.FREQ_MASK,
+                         values["SEQ_NOMINAL_RATE"] & nco.RATE_MASK)
+    write, clamped = nco.steering_load(write, lo, hi)
+    side, trip_value = nco.clamp_trip(write.freq, lo, hi)
+    if side is not None:
+        return trip_value, 0, True
+    return write.freq, write.rate, clamped
 
 
 # Chain at the fastest loop rate: R = 75, H = 2, D = 1 (the reset set)

@@ -242,13 +242,22 @@ def agc_detector(re, im, k):
 
 class Agc:
     GAIN_MIN = -24 * 256
+    GAIN_TOP = 24 * 256 - 1
 
     def __init__(self, cfg):
         self.cfg = cfg
-        self.gain = wrap(cfg["agc_gain_init"], 16)
+        self.gain = self.limit(wrap(cfg["agc_gain_init"], 16))
+
+    def gain_hi(self):
+        """Upper gain bound: GAIN_MAX, at most 23.996 and at least -24.0."""
+        return max(min(wrap(self.cfg["agc_gain_max"], 16), self.GAIN_TOP), self.GAIN_MIN)
+
+    def limit(self, value):
+        return clamp(value, self.GAIN_MIN, self.gain_hi())
 
     def reset(self):
-        self.gain = wrap(self.cfg["agc_gain_init"], 16)
+        """GAIN_INIT load, limited like an update but never flagged."""
+        self.gain = self.limit(wrap(self.cfg["agc_gain_init"], 16))
 
     def detect(self, re, im, k, frozen):
         """One detector value. Returns whether the gain was limited, and the power."""
@@ -257,7 +266,7 @@ class Agc:
             return False, power
         step = (self.cfg["agc_target"] - power) >> (self.cfg["agc_loop_shift"] + 1)
         value = self.gain + step
-        self.gain = clamp(value, self.GAIN_MIN, wrap(self.cfg["agc_gain_max"], 16))
+        self.gain = self.limit(value)
         return value != self.gain, power
 
     def apply(self, sample, gain=None):
