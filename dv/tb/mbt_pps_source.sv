@@ -35,6 +35,18 @@ module mbt_pps_source (
     enabled = 1'b0;
   endtask
 
+  // Holds pps_o at a level, with the pulses off, until start() or drop()
+  task automatic hold(input bit level);
+    enabled = 1'b0;
+    high_left = 0;
+    if (level && !pps_o) edges.push_back(cycle);
+    pps_o = level;
+  endtask
+
+  task automatic drop();
+    hold(1'b0);
+  endtask
+
   // Next edge one clock late, later edges back on the grid
   task automatic late_edge();
     next_edge = next_edge + 1;

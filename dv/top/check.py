@@ -2,6 +2,7 @@
 """Compares what a top-level run observed over APB and on the stream with the model."""
 
 import argparse
+import bisect
 import json
 import sys
 from pathlib import Path
@@ -11,6 +12,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from mbt_model import records as record_model  # noqa: E402
+from mbt_model import regs  # noqa: E402
 from mbt_model import signals  # noqa: E402
 from mbt_model import top  # noqa: E402
 
@@ -335,6 +337,51 @@ def check_pps(out, marks, epochs):
     if not all(r["seconds"] >= 1000 for r in status if r["ticks"] and r["cycle"] > edges[0] + 50):
         failures.append("seconds load of 1000 not applied at the first edge")
     return failures
+
+
+def check_held_pps(marks):
+    """TIME reads after a release with pps_i high, against the time model.
+
+    The edge latency and the read latency are fitted as in check_pps. Only
+    the level of pps_i is taken from the run, so the model decides which
+    clocks are edges.
+    """
+    released = max((c for c, w in marks.get("reset", []) if w[:1] == ["released"]), default=None)
+    levels = sorted((c, int(w[0])) for c, w in marks.get("pps_level", []))
+    if released is None or not levels:
+        return ["missing pps_i levels or the reset mark"]
+    reads = [tuple(int(w) for w in words) for _, words in marks.get("time", [])]
+    reads = [r for r in reads if r[0] > released]
+    if not reads:
+        return ["no TIME read after the release"]
+    cycles = [c for c, _ in levels]
+    period = regs.BY_NAME["PPS_PERIOD"].reset
+    window = regs.BY_NAME["PPS_WINDOW"].reset
+    last = max(r[0] for r in reads) - released
+    got = [(c - released, s, t, bool(f)) for c, s, t, f in reads]
+
+    def level_at(clock):
+        index = bisect.bisect_right(cycles, clock) - 1
+        return levels[index][1] if index >= 0 else 0
+
+    for sync in range(0, 7):
+        model = record_model.Timestamp()
+        edges = record_model.PpsEdge()
+        seen = {}
+        accepted = 0
+        for m in range(last + 12):
+            for lag in range(0, 12):
+                seen[(m + lag, lag)] = model.time()
+            edge = edges.step(level_at(released + m - sync))
+            accepted += model.step(edge, False, False, 0, period, window) == "accept"
+        for lag in range(0, 12):
+            if all(seen.get((m, lag)) == (s, t, f) for m, s, t, f in got):
+                print(f"{len(reads)} TIME reads after the release match the model, which accepts "
+                      f"{accepted} edges (edge latency {sync}, read latency {lag})")
+                return [] if accepted == 1 else [f"model accepts {accepted} edges, test wants one"]
+    first = got[:4]
+    return [f"no edge and read latency make the TIME reads after the release match the model "
+            f"(first reads {first})"]
 
 
 def check_backpressure(marks, epochs):
@@ -781,6 +828,8 @@ def check_records(opts, out, epochs):
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":
         failures += check_backpressure(marks, epochs)
+    if test.startswith("reset_pps_held"):
+        failures += check_held_pps(marks)
     if test == "rec_reset_flight":
         failures += check_reset_flight(epochs)
     return failures

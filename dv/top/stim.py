@@ -665,7 +665,7 @@ def main():
         dirty_script(rng).save(out / "dirty.txt")
     elif name in ("reset_alone", "reset_first_access"):
         reset_script().save(out / "script.txt")
-    elif name == "reset_mid_traffic":
+    elif name in ("reset_mid_traffic", "reset_pps_held_traffic"):
         reset_script(skip=("FE_PHASE",)).save(out / "script.txt")
         setup_script().save(out / "setup.txt")
         noisy = np.clip(np.rint(rng.normal(0.0, 1500.0, (8192, 4))), -8192, 8191).astype(np.int64)
@@ -701,7 +701,7 @@ def main():
     elif name in top.FLAG_SCENARIOS:
         top.write_flags_agc_stimulus(name, opts.seed, out)
     elif name not in ("reg_w1c", "reg_flag_clear_race", "pps_flag", "rec_backpressure",
-                      "rec_pps_time", "rec_reset_flight"):
+                      "rec_pps_time", "rec_reset_flight", "reset_pps_held"):
         print(f"unknown test {name}")
         return 1
     return 0

@@ -198,3 +198,177 @@ task automatic test_stream_records();
   check(u_sink.records >= 3, $sformatf("only %0d records on the stream", u_sink.records));
   check(u_sink.stall_cycles > 0, "the stream never stalled");
 endtask
+
+// PPS held high across a reset
+//
+// The PPS source is not reset with the block, so pps_i can be high when the
+// reset ends. A level that was never seen low is no edge: FLAGS.PPS stays
+// clear and the time runs free from the release until the first real rising
+// edge, which is accepted wherever it falls.
+localparam int unsigned PPS_HELD_LATENCY = 16;
+localparam int unsigned PPS_HELD_PERIOD = 20_000;
+
+longint unsigned release_cycle = 0;
+logic pps_logged = 1'b0;
+
+// pps_i as sampled, for the time model in check.py
+always @(posedge clk) begin
+  if (test_name.len() >= 14 && test_name.substr(0, 13) == "reset_pps_held" && pps !== pps_logged)
+  begin
+    observe($sformatf("pps_level %0d", pps));
+    pps_logged = pps;
+  end
+end
+
+longint unsigned held_capture = 0;
+logic [31:0] held_ticks = '0;
+
+// TIME_SECONDS and TIME_TICKS, with the clock of the capture counted from the
+// end of the TIME_SECONDS read, which sits at a fixed offset from its access
+// clock
+task automatic held_read_time(output logic [31:0] seconds, output logic [31:0] ticks,
+                              output longint unsigned when);
+  reg_read("TIME_SECONDS", seconds);
+  when = cycle;
+  reg_read("TIME_TICKS", ticks);
+  observe($sformatf("time %0d %0d %0d %0d", when, seconds, ticks[29:0], ticks[30]));
+endtask
+
+// Free-running time since the release, and ticks that moved exactly as the
+// clocks did since the capture before
+task automatic held_expect_free(input string label);
+  logic [31:0] seconds;
+  logic [31:0] ticks;
+  logic [31:0] flags;
+  longint unsigned when;
+
+  reg_read("FLAGS", flags);
+  check(!flags[FLAG_PPS], $sformatf("FLAGS.PPS set %s, %0d clocks after the release", label,
+                                    cycle - release_cycle));
+  held_read_time(seconds, ticks, when);
+  check(seconds == 0 && ticks[30], $sformatf(
+        "TIME_SECONDS %0d FREE_RUNNING %0d %s, expected 0 and 1", seconds, ticks[30], label));
+  check(longint'(ticks[29:0]) - longint'(held_ticks[29:0]) == longint'(when - held_capture),
+        $sformatf("ticks %0d %s, %0d clocks after ticks %0d, so the second restarted",
+                  ticks[29:0], label, when - held_capture, held_ticks[29:0]));
+  held_ticks = ticks;
+  held_capture = when;
+endtask
+
+// From the release: pps_i high for hold_clocks, then low, then one real edge
+task automatic pps_held_after_release(input int unsigned hold_clocks);
+  logic [31:0] data;
+  logic [31:0] seconds;
+  logic [31:0] ticks;
+  logic slverr;
+  longint unsigned edge_cycle;
+  longint unsigned planned;
+  longint unsigned when;
+
+  release_cycle = cycle;
+  observe($sformatf("pps held %0d", hold_clocks));
+
+  // TIME_SECONDS in the first clock after the release
+  u_apb.at_edge();
+  u_apb.transfer(1'b0, addr_of("TIME_SECONDS"), '0, '0, seconds, slverr);
+  check_first_end();
+  held_capture = cycle;
+  check(slverr == 1'b0 && seconds == 0, $sformatf(
+        "first TIME_SECONDS after reset returned %0d err %0b", seconds, slverr));
+  reg_read("TIME_TICKS", held_ticks);
+  observe($sformatf("time %0d %0d %0d %0d", held_capture, seconds, held_ticks[29:0],
+                    held_ticks[30]));
+  check(held_ticks[30] && held_ticks[29:0] < 16, $sformatf(
+        "TIME_TICKS %08h in the first clock after reset", held_ticks));
+  held_expect_free("just after the release");
+
+  // still high
+  while (cycle + 400 < release_cycle + hold_clocks) begin
+    repeat ($urandom_range(300, 100)) @(posedge clk);
+    #(DRIVE_DELAY);
+    held_expect_free("with pps_i held high");
+  end
+  while (cycle < release_cycle + hold_clocks) @(posedge clk);
+  #(DRIVE_DELAY);
+
+  // low, which is no edge either
+  u_pps.drop();
+  observe("pps low");
+  repeat (200) @(posedge clk);
+  #(DRIVE_DELAY);
+  held_expect_free("after pps_i fell");
+
+  // the first real edge is accepted
+  planned = cycle + $urandom_range(900, 300);
+  u_pps.start(PPS_HELD_PERIOD, 20, int'(planned - cycle));
+  while (cycle + 60 < planned) begin
+    repeat (40) @(posedge clk);
+    #(DRIVE_DELAY);
+    held_expect_free("before the first real edge");
+  end
+  while (u_pps.edges.size() == 0 || u_pps.edges[$] < release_cycle) @(posedge clk);
+  edge_cycle = u_pps.edges[$];
+  repeat (PPS_HELD_LATENCY) @(posedge clk);
+  #(DRIVE_DELAY);
+  reg_read("FLAGS", data);
+  check(data[FLAG_PPS], $sformatf("no FLAGS.PPS %0d clocks after the first real edge",
+                                  cycle - edge_cycle));
+  held_read_time(seconds, ticks, when);
+  check(seconds == 1 && !ticks[30] && longint'(ticks[29:0]) < longint'(when - edge_cycle),
+        $sformatf("TIME_SECONDS %0d TIME_TICKS %08h %0d clocks after the first real edge",
+                  seconds, ticks, when - edge_cycle));
+  u_pps.remove();
+endtask
+
+task automatic test_reset_pps_held();
+  // high before rst_ni falls at 10 ps
+  #(1ps);
+  u_pps.hold(1'b1);
+  start_quiet_samples();
+  repeat (10) @(posedge clk);
+  release_reset();
+  pps_held_after_release($urandom_range(4500, 1500));
+endtask
+
+// The same in a reset while samples flow, the sequencer searches and the
+// time follows a running PPS
+task automatic test_reset_pps_held_traffic();
+  logic [31:0] data;
+  logic [31:0] seconds;
+  logic [31:0] ticks;
+  logic [2:0] state;
+  longint unsigned when;
+
+  u_adc.load(path("adc.txt"));
+  u_adc.start(1'b1);
+  repeat (10) @(posedge clk);
+  release_reset();
+  run_script(path("setup.txt"));
+  reg_write("CONTROL", 32'h1);
+  wait_state(3'd1, 2000, 20, state);
+  check(state == 3'd1, $sformatf("sequencer in %s after ENABLE", state_name(state)));
+  reg_write("PPS_PERIOD", PPS_HELD_PERIOD);
+  u_pps.start(PPS_HELD_PERIOD, 20, 500);
+  repeat (2 * PPS_HELD_PERIOD) @(posedge clk);
+  #(DRIVE_DELAY);
+  reg_expect("FLAGS", 32'h1 << FLAG_PPS, 32'h1 << FLAG_PPS);
+  held_read_time(seconds, ticks, when);
+  check(seconds == 2 && !ticks[30], $sformatf(
+        "TIME_SECONDS %0d TIME_TICKS %08h before the reset, expected 2 seconds on PPS", seconds,
+        ticks));
+  observe("traffic");
+
+  // pps_i rises between pulses and stays high through the reset
+  repeat ($urandom_range(5000, 1000)) @(posedge clk);
+  u_pps.hold(1'b1);
+  repeat ($urandom_range(200, 20)) @(posedge clk);
+  assert_reset();
+  repeat (12) @(posedge clk);
+  release_reset();
+  pps_held_after_release($urandom_range(4500, 1500));
+  read_status(state);
+  check(state == 3'd0, $sformatf("sequencer in %s after the reset", state_name(state)));
+endtask
+
+`MBT_TEST("reset_pps_held", test_reset_pps_held())
+`MBT_TEST("reset_pps_held_traffic", test_reset_pps_held_traffic())
