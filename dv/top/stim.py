@@ -632,6 +632,55 @@ def lock_dwell_script():
     return s
 
 
+# Tracking limits of the host-load case, as signed 64-bit values
+IDLE_LIMIT_LO = 0xFE10D839CB0A7740 - (1 << 64)
+IDLE_LIMIT_HI = 0x002996E879DDC06C
+CLAMP_FLAGS = (1 << regs.FLAG_BITS["CLAMP_HIT"]) | REFUSED
+
+
+def _write_wide(s, values, name, value):
+    lo, hi = top.split64(value)
+    values[name + "_LO"], values[name + "_HI"] = lo, hi
+    s.write(name + "_LO", lo)
+    s.write(name + "_HI", hi)
+
+
+def _host_commit(s, values, fmin, fmax, nominal):
+    """COMMIT in IDLE of new limits and nominal, then the NCO 30 clocks later."""
+    _write_wide(s, values, "FE_FMIN", fmin)
+    _write_wide(s, values, "FE_FMAX", fmax)
+    _write_wide(s, values, "SEQ_NOMINAL", nominal)
+    values["SEQ_NOMINAL_RATE"] = 0
+    s.write("SEQ_NOMINAL_RATE", 0)
+    s.read("SHADOW_CHECK", 0)
+    s.write("FLAGS", FULL)
+    s.write("COMMIT", 1)
+    s.wait(30)
+    freq, rate, clamped = top.host_load(values)
+    lo, hi = top.split64(freq)
+    s.read("NCO_FREQ_LO", lo)
+    s.read("NCO_FREQ_HI", hi)
+    s.read("NCO_RATE", rate)
+    s.read("FLAGS", (1 << regs.FLAG_BITS["CLAMP_HIT"]) if clamped else 0, CLAMP_FLAGS)
+    s.active("limit_lo", fmin & ((1 << 64) - 1))
+    s.active("limit_hi", fmax & ((1 << 64) - 1))
+
+
+def idle_limits_script():
+    """Host loads whose nominal lies outside the limits of the COMMIT before."""
+    s = Script()
+    values = regs.reset_values()
+    lo, hi = IDLE_LIMIT_LO, IDLE_LIMIT_HI
+    s.note("limits and a nominal inside them")
+    _host_commit(s, values, lo, hi, hi - (1 << 40))
+    s.note("new limits above the old ones")
+    _host_commit(s, values, hi + (1 << 39), hi + (1 << 39) + (1 << 41), hi + (1 << 40))
+    below = hi + (1 << 39)
+    s.note("new limits below the old ones")
+    _host_commit(s, values, below - (1 << 39) - (1 << 41), below - (1 << 39), below - (1 << 40))
+    return s
+
+
 def setup_script():
     """A legal set that lets the sequencer search on its own."""
     s = Script()
@@ -682,6 +731,8 @@ def main():
         cic_shift_script().save(out / "script.txt")
     elif name == "commit_lock_dwell":
         lock_dwell_script().save(out / "script.txt")
+    elif name == "commit_idle_limits":
+        idle_limits_script().save(out / "script.txt")
     elif name == "stream_records":
         setup_script().save(out / "setup.txt")
         write_expect(out, {"meas_spacing_ticks": 1000 * 600, "dump_length": 1000,

@@ -346,3 +346,5 @@ task automatic test_seq_commit_dump();
   repeat (set_clocks) @(posedge clk);
   observe("end");
 endtask
+
+`MBT_TEST("commit_idle_limits", test_script_after_reset())
