@@ -384,6 +384,59 @@ def check_held_pps(marks):
             f"(first reads {first})"]
 
 
+def check_agc_limits(expected, marks, epoch):
+    """AGC sets and status records of each SEARCH visit against the model's loaded gain."""
+    from mbt_model import track
+    failures = []
+    enables = {int(w[0]): c for c, w in marks.get("agc_enable", [])}
+    requests = {int(w[0]): c for c, w in marks.get("agc_request", [])}
+    disables = {int(w[0]): c for c, w in marks.get("agc_disable", [])}
+    sets = marks.get("agc_set", [])
+    status = [r for r in epoch if not r["cut"] and r["type"] == STATUS]
+    for index in range(expected["cases"]):
+        if index not in enables or index not in disables or index not in requests:
+            failures.append(f"case {index}: missing marks")
+            continue
+        word = expected[f"cfg{index}"]
+        agc = track.Agc({"agc_gain_init": word & 0xFFFF, "agc_gain_max": word >> 16})
+        agc.reset()
+        # a set that enters in the clock of the load may still use the old gain
+        visit = [w for c, w in sets if enables[index] + 20 < c < disables[index]]
+        wrong = []
+        for words in visit:
+            lanes = [int(v) for v in words[1:]]
+            limited_any = False
+            for c in range(len(lanes) // 4):
+                x_re, x_im, y_re, y_im = lanes[4 * c:4 * c + 4]
+                want_re, limited_re = agc.apply(x_re)
+                want_im, limited_im = agc.apply(x_im)
+                limited_any |= limited_re or limited_im
+                if (y_re, y_im) != (want_re, want_im):
+                    wrong.append(f"channel {c} ({x_re}, {x_im}) gave ({y_re}, {y_im}), "
+                                 f"model ({want_re}, {want_im})")
+            if int(words[0]) != int(limited_any):
+                wrong.append(f"set flag {words[0]}, model {int(limited_any)}")
+        saturated = sum(int(w[0]) for w in visit)
+        live = sum(any(int(v) for v in w[1:]) for w in visit)
+        print(f"case {index}: {len(visit)} sets at gain {agc.gain}, {live} with a nonzero lane, "
+              f"{saturated} saturated, {len(wrong)} mismatches")
+        if live < 3:
+            failures.append(f"case {index}: only {live} AGC sets with a nonzero lane")
+        if expected[f"flags{index}"] and saturated < live:
+            failures.append(f"case {index}: {live - saturated} of {live} sets not saturated")
+        failures += [f"case {index}: {text}" for text in wrong[:8]]
+        record = next((r for r in status if r["cycle"] > requests[index]), None)
+        if record is None or len(record["words"]) < 5:
+            failures.append(f"case {index}: no status record after the request")
+            continue
+        gain = signed(record["words"][3] >> 16, 16)
+        print(f"case {index}: status record gain {gain}, frozen {record['frozen']}")
+        if gain != agc.gain or record["frozen"] != 1:
+            failures.append(f"case {index}: status record gain {gain} frozen {record['frozen']}, "
+                            f"model {agc.gain} frozen 1")
+    return failures
+
+
 def check_backpressure(marks, epochs):
     failures = []
     records = [r for r in epochs[-1] if not r["cut"]]
@@ -828,6 +881,8 @@ def check_records(opts, out, epochs):
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":
         failures += check_backpressure(marks, epochs)
+    if test in ("agc_gain_floor", "agc_gain_ceiling"):
+        failures += check_agc_limits(expected, marks, epoch)
     if test.startswith("reset_pps_held"):
         failures += check_held_pps(marks)
     if test == "rec_reset_flight":

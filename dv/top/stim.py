@@ -681,6 +681,41 @@ def idle_limits_script():
     return s
 
 
+# AGC_GAIN_CFG words (GAIN_MAX in 31:16, GAIN_INIT in 15:0) of the gain-limit
+# tests: GAIN_INIT just below -24.0, GAIN_MAX below -24.0, and GAIN_INIT far
+# above 23.996 with the largest GAIN_MAX
+AGC_LIMIT_CASES = {
+    "agc_gain_floor": (0x0100E7FF, 0xE700E600),
+    "agc_gain_ceiling": (0x7FFF3400, 0x7FFF7000),
+}
+AGC_FLAG_MASK = (1 << regs.FLAG_BITS["SAT_AGC"]) | (1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"]) | REFUSED
+
+
+def agc_limit_expectations(name):
+    """Loaded gain and FLAGS of each case from the AGC model."""
+    from mbt_model import track
+    values = {"cases": len(AGC_LIMIT_CASES[name]), "flag_mask": AGC_FLAG_MASK}
+    for index, word in enumerate(AGC_LIMIT_CASES[name]):
+        agc = track.Agc({"agc_gain_init": word & 0xFFFF, "agc_gain_max": word >> 16})
+        agc.reset()
+        # SEARCH keeps the loaded gain, and any lane of magnitude one or more
+        # that it limits raises SAT_AGC
+        sat = agc.apply(1)[1] or agc.apply(-1)[1]
+        values[f"cfg{index}"] = word
+        values[f"gain{index}"] = agc.gain & 0xFFFF
+        values[f"flags{index}"] = (1 << regs.FLAG_BITS["SAT_AGC"]) if sat else 0
+    return values
+
+
+def tone_samples(path, rng, amplitude=3000.0, sigma=100.0, count=4096, cycles=1):
+    """A tone with noise on channel 0, the other channels silent."""
+    n = np.arange(count)
+    codes = np.zeros((count, 4), dtype=np.int64)
+    tone = amplitude * np.cos(2.0 * np.pi * cycles * n / count) + rng.normal(0.0, sigma, count)
+    codes[:, 0] = np.clip(np.rint(tone), -8192, 8191).astype(np.int64)
+    write_adc(path, (codes << 2) & 0xFFFF)
+
+
 def setup_script():
     """A legal set that lets the sequencer search on its own."""
     s = Script()
@@ -731,6 +766,13 @@ def main():
         cic_shift_script().save(out / "script.txt")
     elif name == "commit_lock_dwell":
         lock_dwell_script().save(out / "script.txt")
+    elif name in AGC_LIMIT_CASES:
+        expected = agc_limit_expectations(name)
+        (out / "expect.txt").write_text("".join(f"{k} {v}\n" for k, v in expected.items()),
+                                        encoding="ascii")
+        write_expect(out, expected)
+        if name == "agc_gain_ceiling":
+            tone_samples(out / "adc.txt", rng)
     elif name == "commit_idle_limits":
         idle_limits_script().save(out / "script.txt")
     elif name == "stream_records":
