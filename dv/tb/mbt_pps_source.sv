@@ -44,6 +44,10 @@ module mbt_pps_source (
     pps_o = level;
   endtask
 
+  task automatic drop();
+    hold(1'b0);
+  endtask
+
   // Next edge one clock late, later edges back on the grid
   task automatic late_edge();
     next_edge = next_edge + 1;

@@ -2,6 +2,7 @@
 """Compares what a top-level run observed over APB and on the stream with the model."""
 
 import argparse
+import bisect
 import json
 import sys
 from pathlib import Path
@@ -11,6 +12,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from mbt_model import records as record_model  # noqa: E402
+from mbt_model import regs  # noqa: E402
 from mbt_model import signals  # noqa: E402
 from mbt_model import top  # noqa: E402
 
@@ -334,6 +336,104 @@ def check_pps(out, marks, epochs):
         failures.append("no free-running record after the missing PPS")
     if not all(r["seconds"] >= 1000 for r in status if r["ticks"] and r["cycle"] > edges[0] + 50):
         failures.append("seconds load of 1000 not applied at the first edge")
+    return failures
+
+
+def check_held_pps(marks):
+    """TIME reads after a release with pps_i high, against the time model.
+
+    The edge latency and the read latency are fitted as in check_pps. Only
+    the level of pps_i is taken from the run, so the model decides which
+    clocks are edges.
+    """
+    released = max((c for c, w in marks.get("reset", []) if w[:1] == ["released"]), default=None)
+    levels = sorted((c, int(w[0])) for c, w in marks.get("pps_level", []))
+    if released is None or not levels:
+        return ["missing pps_i levels or the reset mark"]
+    reads = [tuple(int(w) for w in words) for _, words in marks.get("time", [])]
+    reads = [r for r in reads if r[0] > released]
+    if not reads:
+        return ["no TIME read after the release"]
+    cycles = [c for c, _ in levels]
+    period = regs.BY_NAME["PPS_PERIOD"].reset
+    window = regs.BY_NAME["PPS_WINDOW"].reset
+    last = max(r[0] for r in reads) - released
+    got = [(c - released, s, t, bool(f)) for c, s, t, f in reads]
+
+    def level_at(clock):
+        index = bisect.bisect_right(cycles, clock) - 1
+        return levels[index][1] if index >= 0 else 0
+
+    for sync in range(0, 7):
+        model = record_model.Timestamp()
+        edges = record_model.PpsEdge()
+        seen = {}
+        accepted = 0
+        for m in range(last + 12):
+            for lag in range(0, 12):
+                seen[(m + lag, lag)] = model.time()
+            edge = edges.step(level_at(released + m - sync))
+            accepted += model.step(edge, False, False, 0, period, window) == "accept"
+        for lag in range(0, 12):
+            if all(seen.get((m, lag)) == (s, t, f) for m, s, t, f in got):
+                print(f"{len(reads)} TIME reads after the release match the model, which accepts "
+                      f"{accepted} edges (edge latency {sync}, read latency {lag})")
+                return [] if accepted == 1 else [f"model accepts {accepted} edges, test wants one"]
+    first = got[:4]
+    return [f"no edge and read latency make the TIME reads after the release match the model "
+            f"(first reads {first})"]
+
+
+def check_agc_limits(expected, marks, epoch):
+    """AGC sets and status records of each SEARCH visit against the model's loaded gain."""
+    from mbt_model import track
+    failures = []
+    enables = {int(w[0]): c for c, w in marks.get("agc_enable", [])}
+    requests = {int(w[0]): c for c, w in marks.get("agc_request", [])}
+    disables = {int(w[0]): c for c, w in marks.get("agc_disable", [])}
+    sets = marks.get("agc_set", [])
+    status = [r for r in epoch if not r["cut"] and r["type"] == STATUS]
+    for index in range(expected["cases"]):
+        if index not in enables or index not in disables or index not in requests:
+            failures.append(f"case {index}: missing marks")
+            continue
+        word = expected[f"cfg{index}"]
+        agc = track.Agc({"agc_gain_init": word & 0xFFFF, "agc_gain_max": word >> 16})
+        agc.reset()
+        # a set that enters in the clock of the load may still use the old gain
+        visit = [w for c, w in sets if enables[index] + 20 < c < disables[index]]
+        wrong = []
+        for words in visit:
+            lanes = [int(v) for v in words[1:]]
+            limited_any = False
+            for c in range(len(lanes) // 4):
+                x_re, x_im, y_re, y_im = lanes[4 * c:4 * c + 4]
+                want_re, limited_re = agc.apply(x_re)
+                want_im, limited_im = agc.apply(x_im)
+                limited_any |= limited_re or limited_im
+                if (y_re, y_im) != (want_re, want_im):
+                    wrong.append(f"channel {c} ({x_re}, {x_im}) gave ({y_re}, {y_im}), "
+                                 f"model ({want_re}, {want_im})")
+            if int(words[0]) != int(limited_any):
+                wrong.append(f"set flag {words[0]}, model {int(limited_any)}")
+        saturated = sum(int(w[0]) for w in visit)
+        live = sum(any(int(v) for v in w[1:]) for w in visit)
+        print(f"case {index}: {len(visit)} sets at gain {agc.gain}, {live} with a nonzero lane, "
+              f"{saturated} saturated, {len(wrong)} mismatches")
+        if live < 3:
+            failures.append(f"case {index}: only {live} AGC sets with a nonzero lane")
+        if expected[f"flags{index}"] and saturated < live:
+            failures.append(f"case {index}: {live - saturated} of {live} sets not saturated")
+        failures += [f"case {index}: {text}" for text in wrong[:8]]
+        record = next((r for r in status if r["cycle"] > requests[index]), None)
+        if record is None or len(record["words"]) < 5:
+            failures.append(f"case {index}: no status record after the request")
+            continue
+        gain = signed(record["words"][3] >> 16, 16)
+        print(f"case {index}: status record gain {gain}, frozen {record['frozen']}")
+        if gain != agc.gain or record["frozen"] != 1:
+            failures.append(f"case {index}: status record gain {gain} frozen {record['frozen']}, "
+                            f"model {agc.gain} frozen 1")
     return failures
 
 
@@ -781,6 +881,10 @@ def check_records(opts, out, epochs):
         failures += check_pps(out, marks, epochs)
     if test == "rec_backpressure":
         failures += check_backpressure(marks, epochs)
+    if test in ("agc_gain_floor", "agc_gain_ceiling"):
+        failures += check_agc_limits(expected, marks, epoch)
+    if test.startswith("reset_pps_held"):
+        failures += check_held_pps(marks)
     if test == "rec_reset_flight":
         failures += check_reset_flight(epochs)
     return failures

@@ -632,6 +632,90 @@ def lock_dwell_script():
     return s
 
 
+# Tracking limits of the host-load case, as signed 64-bit values
+IDLE_LIMIT_LO = 0xFE10D839CB0A7740 - (1 << 64)
+IDLE_LIMIT_HI = 0x002996E879DDC06C
+CLAMP_FLAGS = (1 << regs.FLAG_BITS["CLAMP_HIT"]) | REFUSED
+
+
+def _write_wide(s, values, name, value):
+    lo, hi = top.split64(value)
+    values[name + "_LO"], values[name + "_HI"] = lo, hi
+    s.write(name + "_LO", lo)
+    s.write(name + "_HI", hi)
+
+
+def _host_commit(s, values, fmin, fmax, nominal):
+    """COMMIT in IDLE of new limits and nominal, then the NCO 30 clocks later."""
+    _write_wide(s, values, "FE_FMIN", fmin)
+    _write_wide(s, values, "FE_FMAX", fmax)
+    _write_wide(s, values, "SEQ_NOMINAL", nominal)
+    values["SEQ_NOMINAL_RATE"] = 0
+    s.write("SEQ_NOMINAL_RATE", 0)
+    s.read("SHADOW_CHECK", 0)
+    s.write("FLAGS", FULL)
+    s.write("COMMIT", 1)
+    s.wait(30)
+    freq, rate, clamped = top.host_load(values)
+    lo, hi = top.split64(freq)
+    s.read("NCO_FREQ_LO", lo)
+    s.read("NCO_FREQ_HI", hi)
+    s.read("NCO_RATE", rate)
+    s.read("FLAGS", (1 << regs.FLAG_BITS["CLAMP_HIT"]) if clamped else 0, CLAMP_FLAGS)
+    s.active("limit_lo", fmin & ((1 << 64) - 1))
+    s.active("limit_hi", fmax & ((1 << 64) - 1))
+
+
+def idle_limits_script():
+    """Host loads whose nominal lies outside the limits of the COMMIT before."""
+    s = Script()
+    values = regs.reset_values()
+    lo, hi = IDLE_LIMIT_LO, IDLE_LIMIT_HI
+    s.note("limits and a nominal inside them")
+    _host_commit(s, values, lo, hi, hi - (1 << 40))
+    s.note("new limits above the old ones")
+    _host_commit(s, values, hi + (1 << 39), hi + (1 << 39) + (1 << 41), hi + (1 << 40))
+    below = hi + (1 << 39)
+    s.note("new limits below the old ones")
+    _host_commit(s, values, below - (1 << 39) - (1 << 41), below - (1 << 39), below - (1 << 40))
+    return s
+
+
+# AGC_GAIN_CFG words (GAIN_MAX in 31:16, GAIN_INIT in 15:0) of the gain-limit
+# tests: GAIN_INIT just below -24.0, GAIN_MAX below -24.0, and GAIN_INIT far
+# above 23.996 with the largest GAIN_MAX
+AGC_LIMIT_CASES = {
+    "agc_gain_floor": (0x0100E7FF, 0xE700E600),
+    "agc_gain_ceiling": (0x7FFF3400, 0x7FFF7000),
+}
+AGC_FLAG_MASK = (1 << regs.FLAG_BITS["SAT_AGC"]) | (1 << regs.FLAG_BITS["AGC_GAIN_LIMIT"]) | REFUSED
+
+
+def agc_limit_expectations(name):
+    """Loaded gain and FLAGS of each case from the AGC model."""
+    from mbt_model import track
+    values = {"cases": len(AGC_LIMIT_CASES[name]), "flag_mask": AGC_FLAG_MASK}
+    for index, word in enumerate(AGC_LIMIT_CASES[name]):
+        agc = track.Agc({"agc_gain_init": word & 0xFFFF, "agc_gain_max": word >> 16})
+        agc.reset()
+        # SEARCH keeps the loaded gain, and any lane of magnitude one or more
+        # that it limits raises SAT_AGC
+        sat = agc.apply(1)[1] or agc.apply(-1)[1]
+        values[f"cfg{index}"] = word
+        values[f"gain{index}"] = agc.gain & 0xFFFF
+        values[f"flags{index}"] = (1 << regs.FLAG_BITS["SAT_AGC"]) if sat else 0
+    return values
+
+
+def tone_samples(path, rng, amplitude=3000.0, sigma=100.0, count=4096, cycles=1):
+    """A tone with noise on channel 0, the other channels silent."""
+    n = np.arange(count)
+    codes = np.zeros((count, 4), dtype=np.int64)
+    tone = amplitude * np.cos(2.0 * np.pi * cycles * n / count) + rng.normal(0.0, sigma, count)
+    codes[:, 0] = np.clip(np.rint(tone), -8192, 8191).astype(np.int64)
+    write_adc(path, (codes << 2) & 0xFFFF)
+
+
 def setup_script():
     """A legal set that lets the sequencer search on its own."""
     s = Script()
@@ -665,7 +749,7 @@ def main():
         dirty_script(rng).save(out / "dirty.txt")
     elif name in ("reset_alone", "reset_first_access"):
         reset_script().save(out / "script.txt")
-    elif name == "reset_mid_traffic":
+    elif name in ("reset_mid_traffic", "reset_pps_held_traffic"):
         reset_script(skip=("FE_PHASE",)).save(out / "script.txt")
         setup_script().save(out / "setup.txt")
         noisy = np.clip(np.rint(rng.normal(0.0, 1500.0, (8192, 4))), -8192, 8191).astype(np.int64)
@@ -682,6 +766,15 @@ def main():
         cic_shift_script().save(out / "script.txt")
     elif name == "commit_lock_dwell":
         lock_dwell_script().save(out / "script.txt")
+    elif name in AGC_LIMIT_CASES:
+        expected = agc_limit_expectations(name)
+        (out / "expect.txt").write_text("".join(f"{k} {v}\n" for k, v in expected.items()),
+                                        encoding="ascii")
+        write_expect(out, expected)
+        if name == "agc_gain_ceiling":
+            tone_samples(out / "adc.txt", rng)
+    elif name == "commit_idle_limits":
+        idle_limits_script().save(out / "script.txt")
     elif name == "stream_records":
         setup_script().save(out / "setup.txt")
         write_expect(out, {"meas_spacing_ticks": 1000 * 600, "dump_length": 1000,
@@ -701,7 +794,7 @@ def main():
     elif name in top.FLAG_SCENARIOS:
         top.write_flags_agc_stimulus(name, opts.seed, out)
     elif name not in ("reg_w1c", "reg_flag_clear_race", "pps_flag", "rec_backpressure",
-                      "rec_pps_time", "rec_reset_flight"):
+                      "rec_pps_time", "rec_reset_flight", "reset_pps_held"):
         print(f"unknown test {name}")
         return 1
     return 0
