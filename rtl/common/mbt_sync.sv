@@ -1,7 +1,6 @@
 // Two-flop synchronizer for a single-bit asynchronous input
 module mbt_sync #(
-    parameter int unsigned STAGES = 2,
-    parameter logic RESET_VALUE = 1'b0
+    parameter int unsigned STAGES = 2
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -13,12 +12,12 @@ module mbt_sync #(
 
   logic [STAGES-1:0] chain_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_q <= {STAGES{RESET_VALUE}};
-    end else begin
-      chain_q <= {chain_q[STAGES-2:0], async_i};
-    end
+  // The chain has no reset and keeps sampling while the block is in reset, so
+  // its output after the release is the input's real level and not a reset
+  // value that an edge detector would take for a sample. The reset
+  // synchronizer gives it two clocks after rst_ni rises to fill.
+  always_ff @(posedge clk_i) begin
+    chain_q <= {chain_q[STAGES-2:0], async_i};
   end
 
   assign sync_o = chain_q[STAGES-1];

@@ -557,10 +557,12 @@ module mbt_apb_regs
         strobe_mask[FLAG_W-1:0] : '0;
   end
 
+  // The PPS sample resets high, as in the timestamp unit, so no edge is
+  // flagged before the input has been low since reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
-      pps_q   <= 1'b0;
+      pps_q   <= 1'b1;
     end else begin
       flags_q <= (flags_q & ~flags_clear) | flags_set;
       pps_q   <= pps_i;

@@ -88,7 +88,8 @@ module mbt_timestamp
 
   assign ticks = {tick_hi_q, tick_lo_q};
 
-  // Decision
+  // Decision. The previous sample resets high, so an input that is already
+  // high at the reset release makes no edge until it has been low.
   assign edge_seen = pps_i && !pps_q;
   assign accept = edge_seen && (armed_q || window_open_q);
   assign flywheel = window_last_q && !accept;
@@ -98,7 +99,7 @@ module mbt_timestamp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pps_q          <= 1'b0;
+      pps_q          <= 1'b1;
       armed_q        <= 1'b1;
       from_pps_q     <= 1'b0;
       window_open_q  <= 1'b0;
@@ -279,6 +280,18 @@ module mbt_timestamp
   `MBT_ASSERT_KNOWN(time_known_a, time_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  logic pps_low_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_low_seen_q <= 1'b0;
+    end else if (!pps_i) begin
+      pps_low_seen_q <= 1'b1;
+    end
+  end
+
+  `MBT_ASSERT(edge_after_low_a, edge_seen |-> pps_low_seen_q, clk_i, rst_ni)
+
   logic [TICKS_W:0] rule_lo;
   logic [TICKS_W:0] rule_hi;
   assign rule_lo = {1'b0, last_q} - {1'b0, weff_q};

@@ -287,4 +287,21 @@ module mbt_tlm_top
   `MBT_ASSERT(no_ready_in_reset_a, !rst_n |-> !pready_o, clk_i, 1'b1)
   `MBT_ASSERT_KNOWN(event_valid_known_a, seq_event.valid, clk_i, rst_n)
 
+`ifndef SYNTHESIS
+  // Raw PPS input seen low at a clock edge since rst_ni rose. The
+  // synchronizer samples through the reset, so that is the earliest sample an
+  // edge detector can see after the release.
+  logic pps_low_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_low_seen_q <= 1'b0;
+    end else if (!pps_i) begin
+      pps_low_seen_q <= 1'b1;
+    end
+  end
+
+  `MBT_ASSERT(pps_edge_after_low_a, pps_accept || pps_reject |-> pps_low_seen_q, clk_i, rst_n)
+`endif
+
 endmodule

@@ -491,4 +491,21 @@ module mbt_top
 
   `MBT_COVER(holdover_entered_c, hold && !$past(hold), clk_i, rst_n)
 
+`ifndef SYNTHESIS
+  // Raw PPS input seen low at a clock edge since rst_ni rose. The
+  // synchronizer samples through the reset, so that is the earliest sample an
+  // edge detector can see after the release.
+  logic pps_low_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_low_seen_q <= 1'b0;
+    end else if (!pps_i) begin
+      pps_low_seen_q <= 1'b1;
+    end
+  end
+
+  `MBT_ASSERT(pps_edge_after_low_a, pps_accept || pps_reject |-> pps_low_seen_q, clk_i, rst_n)
+`endif
+
 endmodule
