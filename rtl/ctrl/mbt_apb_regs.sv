@@ -123,6 +123,8 @@ module mbt_apb_regs
   // Status capture
   logic                                     enable_q;
   logic                                     enable_rise;
+  logic                                     load_wait_q;
+  logic                                     commit_load;
   logic [FLAG_W-1:0] flags_q, flags_set, flags_clear;
   logic                     pps_q;
   logic     [   CHECKS-1:0] check_fail_q;
@@ -474,22 +476,35 @@ module mbt_apb_regs
   // -------------------------------------------------------------------------
   assign enable_rise = write_en && (addr == ADDR_CONTROL) && pstrb_q[0] && pwdata_q[0] && !enable_q;
 
+  // A COMMIT in IDLE loads the NCO from the active nominal values once its set
+  // is active. The steering clamps against the active limits, and a load sent
+  // any earlier would meet the limits from before the COMMIT.
+  assign commit_load = load_wait_q && !pending_q && !commit_ok && seq_state_i == SEQ_IDLE;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q   <= 1'b0;
-      host_cmd_q <= '0;
+      enable_q    <= 1'b0;
+      load_wait_q <= 1'b0;
+      host_cmd_q  <= '0;
     end else begin
       if (write_en && addr == ADDR_CONTROL && pstrb_q[0]) begin
         enable_q <= pwdata_q[0];
       end
+
+      if (commit_ok && seq_state_i == SEQ_IDLE) begin
+        load_wait_q <= 1'b1;
+      end else if (commit_load || seq_state_i != SEQ_IDLE) begin
+        load_wait_q <= 1'b0;
+      end
+
       host_cmd_q      <= '0;
       host_cmd_q.mode <= NCO_LOAD;
-      if ((commit_ok || enable_rise) && seq_state_i == SEQ_IDLE) begin
-        host_cmd_q.valid <= 1'b1;
+      if (commit_load || (enable_rise && seq_state_i == SEQ_IDLE)) begin
+        host_cmd_q.valid   <= 1'b1;
         host_cmd_q.freq_en <= 1'b1;
         host_cmd_q.rate_en <= 1'b1;
-        host_cmd_q.freq <= commit_ok ? seq_shadow_q.nominal : seq_cfg_o.nominal;
-        host_cmd_q.rate <= commit_ok ? seq_shadow_q.nominal_rate : seq_cfg_o.nominal_rate;
+        host_cmd_q.freq    <= seq_cfg_o.nominal;
+        host_cmd_q.rate    <= seq_cfg_o.nominal_rate;
       end
     end
   end
@@ -651,6 +666,37 @@ module mbt_apb_regs
   `MBT_ASSERT(apb_ready_in_access_a, pready_o |-> (psel_i && penable_i), clk_i, rst_ni)
   `MBT_ASSERT(apb_quiet_outputs_a, !pready_o |-> (prdata_o == '0 && !pslverr_o), clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(apb_ready_known_a, pready_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // A COMMIT load meets the limits and the nominal values of its own COMMIT,
+  // taken from the shadow set in the access clock
+  freq_t committed_lo_q;
+  freq_t committed_hi_q;
+  freq_t committed_nominal_q;
+  rate_t committed_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_lo_q      <= '0;
+      committed_hi_q      <= '0;
+      committed_nominal_q <= '0;
+      committed_rate_q    <= '0;
+    end else if (commit_ok) begin
+      committed_lo_q      <= fe_shadow_q.limit_lo;
+      committed_hi_q      <= fe_shadow_q.limit_hi;
+      committed_nominal_q <= seq_shadow_q.nominal;
+      committed_rate_q    <= seq_shadow_q.nominal_rate;
+    end
+  end
+
+  `MBT_ASSERT(
+      commit_load_limits_a,
+      host_cmd_q.valid && $past(commit_load)
+      |-> frontend_cfg_o.limit_lo == committed_lo_q && frontend_cfg_o.limit_hi == committed_hi_q && host_cmd_q.freq == committed_nominal_q && host_cmd_q.rate == committed_rate_q,
+      clk_i, rst_ni)
+`endif
+  `MBT_ASSERT(idle_commit_loads_a,
+              commit_ok && seq_state_i == SEQ_IDLE |-> ##[1:3] host_cmd_q.valid, clk_i, rst_ni)
 
   // W1C: a flag is only lost by a clear of that bit without a set
   for (genvar i = 0; i < FLAG_W; i++) begin : g_flag_checks

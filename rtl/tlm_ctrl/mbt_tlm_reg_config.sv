@@ -27,8 +27,6 @@ module mbt_tlm_reg_config
     output logic                         commit_refused_o,
     output logic                         live_pending_o,
     output logic                         restart_pending_o,
-    output freq_t                        nominal_shadow_o,
-    output rate_t                        nominal_rate_shadow_o,
 
     // Boundaries and the output unit's handshake
     input  logic symbol_boundary_i,
@@ -423,8 +421,6 @@ module mbt_tlm_reg_config
   assign commit_refused_o = commit_refused;
   assign live_pending_o = pending_valid_q;
   assign restart_pending_o = restart_wait_q;
-  assign nominal_shadow_o = shadow_q.seq.nominal;
-  assign nominal_rate_shadow_o = shadow_q.seq.nominal_rate;
 
   // -------------------------------------------------------------------------
   // Assertions

@@ -112,8 +112,8 @@ module mbt_tlm_regs
   logic        live_pending;
   logic        restart_pending;
   logic [TLM_COMMIT_CHECKS-1:0] check_fail;
-  freq_t       nominal_shadow;
-  rate_t       nominal_rate_shadow;
+  logic        load_wait_q;
+  logic        commit_load;
   nco_cmd_t    host_cmd_q;
 
   logic [TLM_FLAGS-1:0] flags_q;
@@ -277,8 +277,6 @@ module mbt_tlm_regs
       .commit_refused_o (commit_refused),
       .live_pending_o   (live_pending),
       .restart_pending_o(restart_pending),
-      .nominal_shadow_o (nominal_shadow),
-      .nominal_rate_shadow_o(nominal_rate_shadow),
       .symbol_boundary_i,
       .idle_i           (state_i == TLM_IDLE),
       .packet_open_i,
@@ -296,22 +294,35 @@ module mbt_tlm_regs
   assign enable_rise = write_en && addr == TLM_ADDR_CONTROL && pstrb_q[0] && pwdata_q[0] &&
       !enable_q;
 
+  // A COMMIT in IDLE loads the NCO from the active nominal values once its set
+  // is active, as in the receiver. A restart commit can wait up to 18 clocks
+  // for the open packet, and the load waits with it.
+  assign commit_load = load_wait_q && !live_pending && !commit_ok && state_i == TLM_IDLE;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q   <= 1'b0;
-      host_cmd_q <= '0;
+      enable_q    <= 1'b0;
+      load_wait_q <= 1'b0;
+      host_cmd_q  <= '0;
     end else begin
       if (write_en && addr == TLM_ADDR_CONTROL && pstrb_q[0]) begin
         enable_q <= pwdata_q[0];
       end
+
+      if (commit_ok && state_i == TLM_IDLE) begin
+        load_wait_q <= 1'b1;
+      end else if (commit_load || state_i != TLM_IDLE) begin
+        load_wait_q <= 1'b0;
+      end
+
       host_cmd_q      <= '0;
       host_cmd_q.mode <= NCO_LOAD;
-      if ((commit_ok || enable_rise) && state_i == TLM_IDLE) begin
+      if (commit_load || (enable_rise && state_i == TLM_IDLE)) begin
         host_cmd_q.valid   <= 1'b1;
         host_cmd_q.freq_en <= 1'b1;
         host_cmd_q.rate_en <= 1'b1;
-        host_cmd_q.freq    <= commit_ok ? nominal_shadow : seq_cfg_o.nominal;
-        host_cmd_q.rate    <= commit_ok ? nominal_rate_shadow : seq_cfg_o.nominal_rate;
+        host_cmd_q.freq    <= seq_cfg_o.nominal;
+        host_cmd_q.rate    <= seq_cfg_o.nominal_rate;
       end
     end
   end
@@ -441,6 +452,34 @@ module mbt_tlm_regs
   `MBT_ASSERT_KNOWN(apb_ready_known_a, pready_o, clk_i, rst_ni)
   `MBT_ASSERT(host_load_only_idle_a, host_cmd_q.valid |-> $past(state_i == TLM_IDLE), clk_i,
               rst_ni)
+
+`ifndef SYNTHESIS
+  // A COMMIT load meets the limits and the nominal values of its own COMMIT,
+  // taken from the shadow set in the access clock
+  freq_t committed_lo_q;
+  freq_t committed_hi_q;
+  freq_t committed_nominal_q;
+  rate_t committed_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_lo_q      <= '0;
+      committed_hi_q      <= '0;
+      committed_nominal_q <= '0;
+      committed_rate_q    <= '0;
+    end else if (commit_ok) begin
+      committed_lo_q      <= u_config.shadow_q.front.limit_lo;
+      committed_hi_q      <= u_config.shadow_q.front.limit_hi;
+      committed_nominal_q <= u_config.shadow_q.seq.nominal;
+      committed_rate_q    <= u_config.shadow_q.seq.nominal_rate;
+    end
+  end
+
+  `MBT_ASSERT(commit_load_limits_a, host_cmd_q.valid && $past(commit_load) |->
+              front_cfg_o.limit_lo == committed_lo_q && front_cfg_o.limit_hi == committed_hi_q &&
+              host_cmd_q.freq == committed_nominal_q && host_cmd_q.rate == committed_rate_q,
+              clk_i, rst_ni)
+`endif
 
   // W1C: a flag is only lost by a clear of that bit without a set
   for (genvar i = 0; i < TLM_FLAGS; i++) begin : g_flag_checks
