@@ -92,7 +92,14 @@ The block has one clock, the 600 MHz ADC sample clock. Every input except
      - in
      - 1
      - Asynchronous pulse, synchronized by ``mbt_sync``. Its rising edge sets
-       ``FLAGS.PPS`` and drives the time of day of the records.
+       ``FLAGS.PPS`` and drives the time of day of the records. The edge
+       clock of the records (see :doc:`records`) is the clock after the
+       first rising clock edge that samples ``pps_i`` high, and an accepted
+       edge shows ``ticks`` = 0 one clock later. After reset, ``ticks`` reads
+       0 in the clock that begins at the release edge and n in the n-th
+       clock after it. The synchronizer samples ``pps_i`` in reset too, and
+       an edge counts only after a low sample, so a pulse that is high
+       across the reset release gives no edge.
 
 The AXI4-Stream carries measurement, event and status records, one record per
 packet, as specified in :doc:`records`. Every record type is enabled after
@@ -1678,13 +1685,17 @@ Host NCO values
 
 The host drives the NCO only while the sequencer is in IDLE. It does so
 through the nominal frequency and rate, which are loaded into the NCO (load
-mode, both words, clamped to the tracking limits) in two cases: an accepted
-COMMIT whose access clock finds the sequencer in IDLE, and a write that sets
-``ENABLE`` while the sequencer is in IDLE. In the second case the load happens
-before the sequencer leaves IDLE. Outside IDLE a COMMIT changes no NCO value,
-and the new nominal frequency is used as the search centre from the next
-search onward. When the sequencer returns to IDLE from any other state, the
-NCO keeps its last frequency and its rate is set to zero, so it stays there.
+mode, both words) in two cases. An accepted COMMIT whose access clock finds
+the sequencer in IDLE loads the nominal values of that COMMIT, clamped with
+the tracking limits of that COMMIT. The load reaches the steering in the
+third clock after the access clock, the clock after the committed set reaches
+the units, because the steering clamps against the active limits. A write
+that sets ``ENABLE`` while the sequencer is in IDLE loads the active nominal
+values, clamped to the active limits, and the load happens before the
+sequencer leaves IDLE. Outside IDLE a COMMIT changes no NCO value, and the
+new nominal frequency is used as the search centre from the next search
+onward. When the sequencer returns to IDLE from any other state, the NCO
+keeps its last frequency and its rate is set to zero, so it stays there.
 
 When requests meet
 ------------------
@@ -1779,7 +1790,13 @@ width. ``pprot_i`` is ignored, and ``adc_data_i[c]`` is channel ``c`` as in
 the receiver, of which ``FE_CHAIN.CHANNEL`` picks one. The AXI4-Stream carries
 symbol, status and event packets, one packet per TLAST, as specified in
 :doc:`tlm_output`. ``pps_i`` passes through ``mbt_sync``, and its rising edge
-sets ``FLAGS.PPS`` and drives the packet timestamps.
+sets ``FLAGS.PPS`` and drives the packet timestamps. As in the receiver, the
+edge clock is the clock after the first rising clock edge that samples
+``pps_i`` high, an accepted edge shows ``ticks`` = 0 one clock later, and
+after reset ``ticks`` reads 0 in the clock that begins at the release edge.
+An edge counts only after the synchronizer has sampled ``pps_i`` low, in
+reset or after it, so a pulse that is high across the reset release gives no
+edge.
 
 Reset is as in `Reset`_. While ``rst_ni`` is low, and until ``mbt_reset_sync``
 releases it on the second rising clock edge after ``rst_ni`` rises,
@@ -1860,8 +1877,13 @@ Demodulator host NCO values
 The host owns the NCO only in IDLE. The nominal frequency and rate are loaded
 into the NCO (load mode, both words, clamped to the tracking limits) on an
 accepted COMMIT whose access clock finds the sequencer in IDLE, taking the
-values of that COMMIT, and on a write that sets ``ENABLE`` in IDLE. The same
-values set the centre of the sweep (see :doc:`tlm_control`). When the
+values and the tracking limits of that COMMIT, and on a write that sets
+``ENABLE`` in IDLE, taking the active values. A COMMIT load reaches the
+steering in the clock after the committed set reaches the units, which is the
+third clock after the access clock unless a restart commit waits for an open
+packet. A second COMMIT accepted before then replaces the load, which then
+takes the values of the later COMMIT. The same values set the centre of the
+sweep (see :doc:`tlm_control`). When the
 sequencer returns to IDLE, the NCO keeps its frequency and its rate is set to
 zero.
 

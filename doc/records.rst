@@ -203,7 +203,9 @@ Normal operation
 ~~~~~~~~~~~~~~~~
 
 ``pps_i`` comes from the PPS synchronizer in the top level. An edge is a clock
-in which ``pps_i`` is high and was low in the clock before. Let ``t`` be
+in which ``pps_i`` is high and was low in the clock before. In the first clock
+after reset the clock before counts as high, so an input that is high from the
+release makes no edge until it has been low. Let ``t`` be
 ``ticks`` in the edge clock, E the expected period in clocks and W the window
 in clocks. An edge is accepted when
 

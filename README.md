@@ -384,7 +384,6 @@ Telemetry demodulator: timing
 
 Telemetry demodulator: tests kept as known failures
 
-- `loads_same_commit` (`make test-tlm_ctrl`): a COMMIT in IDLE that changes `FE_FMIN` or `FE_FMAX` together with `SEQ_NOMINAL` clamps its host load against the limits in force before that COMMIT, while the interface page has the load take the values of that COMMIT. `loads` commits the limits first and passes.
 - `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
