@@ -35,11 +35,12 @@ module mbt_pps_source (
     enabled = 1'b0;
   endtask
 
-  // Holds pps_o at a level, with the pulses off, until start() or drop()
+  // Level set by hand with the periodic source off. A call before the first
+  // clock edge sets the level seen from power-on.
   task automatic hold(input bit level);
     enabled = 1'b0;
     high_left = 0;
-    if (level && !pps_o) edges.push_back(cycle);
+    if (level && pps_o !== 1'b1) edges.push_back(cycle);
     pps_o = level;
   endtask
 
