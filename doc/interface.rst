@@ -93,13 +93,14 @@ The block has one clock, the 600 MHz ADC sample clock. Every input except
      - 1
      - Asynchronous pulse, synchronized by ``mbt_sync``. Its rising edge sets
        ``FLAGS.PPS`` and drives the time of day of the records. The edge
-       clock of the records (see :doc:`records`) is the clock after the
-       first rising clock edge that samples ``pps_i`` high, and an accepted
-       edge shows ``ticks`` = 0 one clock later. After reset, ``ticks`` reads
-       0 in the clock that begins at the release edge and n in the n-th
-       clock after it. The synchronizer samples ``pps_i`` in reset too, and
-       an edge counts only after a low sample, so a pulse that is high
-       across the reset release gives no edge.
+       clock of the records (see :doc:`records`) begins at the second rising
+       clock edge after ``pps_i`` rises, one edge after the one that first
+       samples it high, and an accepted edge shows ``ticks`` = 0 in the
+       clock after the edge clock. After reset, ``ticks`` reads 0 in the
+       clock that begins at the release edge and n in the n-th clock after
+       it. The synchronizer samples ``pps_i`` in reset too, and an edge
+       counts only after a low sample, so a pulse that is high across the
+       reset release gives no edge.
 
 The AXI4-Stream carries measurement, event and status records, one record per
 packet, as specified in :doc:`records`. Every record type is enabled after
@@ -1791,12 +1792,11 @@ the receiver, of which ``FE_CHAIN.CHANNEL`` picks one. The AXI4-Stream carries
 symbol, status and event packets, one packet per TLAST, as specified in
 :doc:`tlm_output`. ``pps_i`` passes through ``mbt_sync``, and its rising edge
 sets ``FLAGS.PPS`` and drives the packet timestamps. As in the receiver, the
-edge clock is the clock after the first rising clock edge that samples
-``pps_i`` high, an accepted edge shows ``ticks`` = 0 one clock later, and
-after reset ``ticks`` reads 0 in the clock that begins at the release edge.
-An edge counts only after the synchronizer has sampled ``pps_i`` low, in
-reset or after it, so a pulse that is high across the reset release gives no
-edge.
+edge clock begins at the second rising clock edge after ``pps_i`` rises, an
+accepted edge shows ``ticks`` = 0 in the clock after the edge clock, and after
+reset ``ticks`` reads 0 in the clock that begins at the release edge. An edge
+counts only after the synchronizer has sampled ``pps_i`` low, in reset or
+after it, so a pulse that is high across the reset release gives no edge.
 
 Reset is as in `Reset`_. While ``rst_ni`` is low, and until ``mbt_reset_sync``
 releases it on the second rising clock edge after ``rst_ni`` rises,
