@@ -29,9 +29,10 @@ time, one ADC sample is one clock, so labels and clocks differ by a constant.
 
 A C/N0 interval is ``2^I`` consecutive loop samples, with
 ``I = interval_log2``. The intervals follow each other without gaps from
-reset. The settings ``sub_log2`` and ``interval_log2`` are latched on the
-first loop sample of each interval, so a change takes effect at the next
-interval. A ``sub_log2`` above 10 acts as 10, and ``interval_log2`` is
+reset. The settings ``sub_log2``, ``interval_log2`` and ``bw_db`` are
+latched together on the first loop sample of each interval, so a change takes
+effect at the next interval, and every result carries the ``bw_db`` that
+belongs to the b it was summed with. A ``sub_log2`` above 10 acts as 10, and ``interval_log2`` is
 limited to the range from b + 1 to 24. Choose ``I = pll_sum_log2 + k`` to make the interval 2^k PLL sums
 long. The interval is not aligned to the coherent sums of the tracking unit,
 which the estimator does not need.

@@ -407,7 +407,12 @@ Values that are not checked
    ``HANDOVER_DONE`` rises and the lock dwell starts. The order of
    ``UNLOCK_THRESH`` and ``LOCK_THRESH``, of ``GAIN_INIT`` and ``GAIN_MAX``,
    and ``BW_DB`` against the loop rate and ``SUB_LOG2`` are not checked, and
-   the units use these fields as written.
+   the units use these fields as written. ``GAIN_INIT`` and ``GAIN_MAX`` are
+   not checked against any range either, but the AGC limits its gain to
+   [-24.0, GAIN_HI] with GAIN_HI = min(``GAIN_MAX``, 23.996), and a
+   ``GAIN_MAX`` below -24.0 acts as -24.0 (see :doc:`tracking`). For example
+   ``AGC_GAIN_CFG`` = 0x0100E7FF commits, and the AGC reset then loads -24.0
+   rather than -24.004.
 
 The checks run as a pipeline of three clocks that starts in the access clock
 of each shadow write, so their result is ready in the third clock after it.
@@ -985,7 +990,7 @@ chain and the AGC deliver.
      - A rising edge of ``pps_i`` was seen
    * - 13
      - ``AGC_GAIN_LIMIT``
-     - The AGC gain was limited to -24.0 or ``GAIN_MAX``
+     - An AGC gain update was limited to -24.0 or GAIN_HI (see :doc:`tracking`)
    * - 14
      - ``PPS_REJECT``
      - A PPS edge fell outside the acceptance window and was rejected

@@ -74,9 +74,13 @@ never overflows.
 
 The gain sum A is the exact sum of ``T = gm * 2^(gs + 24)`` over the sets of
 the interval, an 85-bit unsigned integer. T is the linear gain in units of
-2^-41. The supported gain range is the AGC's own, gs from -24 to 23. A set
-with gs outside it saturates: gs is taken as -24 or 23, and the interval's
-``sat`` bit is set. With gs limited, ``T < 2^65`` and A cannot overflow.
+2^-41. The AGC keeps its gain in [-24.0, 23.996] whatever ``GAIN_INIT`` and
+``GAIN_MAX`` hold (see :doc:`tracking`), which gives gs from -24 to 23 on
+every set from ``mbt_agc``. With gs in that range ``T < 2^65`` and A cannot
+overflow. The unit still limits gs on its own input: a set with gs outside
+-24 to 23 is summed with gs taken as -24 or 23 and sets the interval's
+``sat`` bit. In ``mbt_top`` this cannot happen, and the limit only protects
+the sum when the unit is driven on its own.
 
 The unit also keeps the OR of ``set_i.flags`` over the sets of the interval
 and the index of its last set.
