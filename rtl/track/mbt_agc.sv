@@ -25,6 +25,7 @@ module mbt_agc
 
   localparam int unsigned SQUARE_W = 16;
   localparam logic signed [15:0] GAIN_MIN = -16'sd6144;
+  localparam logic signed [15:0] GAIN_TOP = 16'sd6143;
 
   // ---------------------------------------------------------------------------
   // Detector
@@ -212,9 +213,19 @@ module mbt_agc
   // registered every clock from the gain, or from the initial gain in a reset
   // clock. It is one clock late only after a loop update, and the next update
   // is a sum later.
+  //
+  // The gain stays within [GAIN_MIN, gain_high], where gain_high is gain_max
+  // held to GAIN_MIN and GAIN_TOP. Larger gains would shift the product out
+  // of the rounding word, and the measurement unit takes gs up to 23 only.
+  // A restart commit brings a new gain_init and gain_max in the same clock as
+  // reset_gain_i, so the load and the room are limited from cfg_i directly.
+  // The update selects the registered copy, which its room was formed from.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
+  logic signed [      15:0] gain_high;
+  logic signed [      15:0] gain_high_q;
+  logic signed [      15:0] gain_start;
   logic        [LOOP_W-1:0] gain_error;
   logic        [LOOP_W-1:0] error_q;
   logic                     error_valid_q;
@@ -284,8 +295,35 @@ module mbt_agc
       .carry_o(unused_loop_carry[1])
   );
 
+  // Limits of the gain
+  always_comb begin
+    gain_high = cfg_i.gain_max;
+    if (cfg_i.gain_max < GAIN_MIN) begin
+      gain_high = GAIN_MIN;
+    end else if (cfg_i.gain_max > GAIN_TOP) begin
+      gain_high = GAIN_TOP;
+    end
+  end
+
+  always_comb begin
+    gain_start = cfg_i.gain_init;
+    if (cfg_i.gain_init < GAIN_MIN) begin
+      gain_start = GAIN_MIN;
+    end else if (cfg_i.gain_init > GAIN_TOP || cfg_i.gain_init > cfg_i.gain_max) begin
+      gain_start = gain_high;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_high_q <= '0;
+    end else begin
+      gain_high_q <= gain_high;
+    end
+  end
+
   // Room to each limit
-  assign room_base = reset_gain_i ? cfg_i.gain_init : gain_q;
+  assign room_base = reset_gain_i ? gain_start : gain_q;
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
@@ -300,7 +338,7 @@ module mbt_agc
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_room_high_add (
-      .a_i    (LOOP_W'(cfg_i.gain_max)),
+      .a_i    (LOOP_W'(gain_high)),
       .b_i    (~LOOP_W'(room_base)),
       .carry_i(1'b1),
       .sum_o  (room_high),
@@ -352,10 +390,10 @@ module mbt_agc
     end else begin
       status_o.gain_limit <= 1'b0;
       if (reset_gain_i) begin
-        gain_q <= cfg_i.gain_init;
+        gain_q <= gain_start;
       end else if (step_valid_q && !freeze_i) begin
         status_o.gain_limit <= limit_low || limit_high;
-        gain_q <= limit_low ? GAIN_MIN : limit_high ? cfg_i.gain_max : 16'(gain_next);
+        gain_q <= limit_low ? GAIN_MIN : limit_high ? gain_high_q : 16'(gain_next);
       end
     end
   end
@@ -558,10 +596,21 @@ module mbt_agc
       gain_limit_flag_a,
       (step_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
       clk_i, rst_ni)
-  `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
+  `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN && gain_q <= GAIN_TOP, clk_i, rst_ni)
+  `MBT_ASSERT(gain_high_range_a, gain_high_q >= GAIN_MIN && gain_high_q <= GAIN_TOP, clk_i, rst_ni)
+  `MBT_ASSERT(gain_load_a, reset_gain_i |=> gain_q == $past(gain_start) && !status_o.gain_limit,
+              clk_i, rst_ni)
+  `MBT_ASSERT(gain_start_range_a, gain_start >= GAIN_MIN && gain_start <= gain_high, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic gain_update;
+
+  assign gain_update = step_valid_q && !freeze_i && !reset_gain_i;
+
+  `MBT_ASSERT(gain_update_range_a, gain_update |=> gain_q <= $past(gain_high_q), clk_i, rst_ni)
+`endif
   `MBT_ASSERT(
       room_current_a,
-      step_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
+      step_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(gain_high_q - gain_q),
       clk_i, rst_ni)
 
 endmodule
