@@ -39,10 +39,12 @@ module mbt_cn0_est
   logic [POS_W-1:0] pos_q;
   sub_log2_t sub_q;
   interval_log2_t interval_q;
+  cn0_db_t bw_q;
   sub_log2_t sub_cfg;
   interval_log2_t interval_cfg;
   sub_log2_t sub_now;
   interval_log2_t interval_now;
+  cn0_db_t bw_now;
 
   always_comb begin
     sub_cfg = (cfg_i.sub_log2 > sub_log2_t'(SUB_MAX)) ? sub_log2_t'(SUB_MAX) : cfg_i.sub_log2;
@@ -57,6 +59,7 @@ module mbt_cn0_est
 
   assign sub_now      = (pos_q == '0) ? sub_cfg : sub_q;
   assign interval_now = (pos_q == '0) ? interval_cfg : interval_q;
+  assign bw_now       = (pos_q == '0) ? cfg_i.bw_db : bw_q;
 
   // Position decode
   logic [POS_W-1:0] sub_mask;
@@ -85,10 +88,12 @@ module mbt_cn0_est
       sub_q      <= '0;
       sub_mask_q <= '0;
       interval_q <= interval_log2_t'(1);
+      bw_q       <= '0;
     end else if (set_i.valid) begin
       sub_q      <= sub_now;
       sub_mask_q <= sub_mask;
       interval_q <= interval_now;
+      bw_q       <= bw_now;
       pos_q      <= interval_end ? '0 : pos_q + 1'b1;
     end
   end
@@ -646,12 +651,32 @@ module mbt_cn0_est
   end
 
   // Add the bandwidth constant and limit to Q8.8
+  // The next interval can end before this result is formed, so the constant
+  // is copied at the interval end and again when the end sequence starts. No
+  // later interval end comes before that copy, and its own copy waits for
+  // the next sequence, which starts only after this one is done.
+  cn0_db_t            end_bw_q;
+  cn0_db_t            result_bw_q;
   logic signed [18:0] total;
   logic signed [18:0] total_q;
   logic               limit_high;
   logic               limit_low;
 
-  assign total = 19'(scaled_lambda_qq >>> 24) + 19'(cfg_i.bw_db);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_bw_q    <= '0;
+      result_bw_q <= '0;
+    end else begin
+      if (set_i.valid && interval_end) begin
+        end_bw_q <= bw_now;
+      end
+      if (settle_q[2]) begin
+        result_bw_q <= end_bw_q;
+      end
+    end
+  end
+
+  assign total = 19'(scaled_lambda_qq >>> 24) + 19'(result_bw_q);
 
   always_ff @(posedge clk_i) begin
     if (step_q[15]) begin
@@ -716,6 +741,7 @@ module mbt_cn0_est
   `MBT_ASSERT(diff_settled_a, step_q[5] |-> diff_settled, clk_i, rst_ni)
   `MBT_ASSERT(log_pick_a, pick_diff_q == {PICKS{step_q[5]}}, clk_i, rst_ni)
   `MBT_ASSERT(one_result_a, settle_q[2] |-> step_q == '0, clk_i, rst_ni)
+  `MBT_ASSERT(bw_held_a, step_q[STEPS-1:1] != '0 |-> $stable(result_bw_q), clk_i, rst_ni)
   `MBT_ASSERT(log_in_order_a, log_done |-> step_q[11] || step_q[12], clk_i, rst_ni)
   `MBT_ASSERT(feed_idle_a, stage_q[2] |-> !feeding_q, clk_i, rst_ni)
   `MBT_ASSERT(square_positive_a, add_s || add_d |-> !square_qq[2*SQ_W-1], clk_i, rst_ni)
