@@ -791,7 +791,7 @@ Port               Dir    Type                Notes
 clk_i, rst_ni      in     logic
 cfg_i              in     agc_cfg_t
 freeze_i           in     logic               level, hold G
-reset_gain_i       in     logic               pulse, G = gain_init
+reset_gain_i       in     logic               pulse, G = gain_init limited to [-24.0, GAIN_HI]
 set_i              in     loop_set_t          from the decimation chain
 sum_i              in     coh_sum_t           detector input
 set_o              out    loop_set_t          scaled set, ``AGC_LATENCY`` clocks after set_i
@@ -875,6 +875,8 @@ The RTL checks these properties with concurrent assertions:
 
 * The gain used for a set does not change while its lanes are scaled.
 * A limited integrator (nu, rho, AGC gain) raises its flag in the same update.
+* The AGC gain lies in [-24.0, 23.996], a load gives ``gain_init`` limited
+  without raising the flag, and an update leaves the gain at or below GAIN_HI.
 * ``nco_cmd_o.valid`` is only asserted in ``TRK_FLL`` or ``TRK_PLL``.
 * The FLL term is only added in PLL mode while ``h < handover_updates``.
 * A second-order PLL update leaves rho at zero.
