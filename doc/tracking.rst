@@ -676,15 +676,15 @@ detector value, unless ``freeze_i`` is high,
    G' = G + ((target - P) >>> (loop_shift + 1))
    G  = G' limited to [-24.0, GAIN_HI]
 
-G always lies in [-24.0, GAIN_HI], where -24.0 is -6144 in Q8.8 and
-GAIN_HI = min(``gain_max``, 6143), which is 23.996. A ``gain_max`` below
--6144 is treated as -6144. These bounds keep gs within -24 to 23, the range
-that the gain application and the measurement unit are built for.
+G always lies in [-24.0, GAIN_HI]. In Q8.8 the lower bound is -6144, and
+GAIN_HI = min(``gain_max``, 6143), where 6143 is 23.996. A ``gain_max`` below
+-6144 is treated as -6144. With these bounds gs stays within -24 to 23, the
+range that the gain application and the measurement unit are built for.
 ``status_o.gain_limit`` pulses when G' was limited. ``reset_gain_i`` loads
 ``gain_init``, limited to the same range without a pulse on
 ``status_o.gain_limit``, and takes priority over an update in the same clock.
-A ``gain_max`` lowered below G while the loop runs takes effect at the next
-update, which then limits G to the new GAIN_HI and pulses the flag. The extra
+Note that a ``gain_max`` lowered below G by a live commit leaves G where it is
+until the next update or load, which is limited to the new GAIN_HI. The extra
 shift by one turns a power error into an amplitude step, so the loop gain per
 update is ``2^-loop_shift``. A value of 2 or more is recommended because the
 gain reaches the sums with up to one sum of delay. ``status_o.gain_log2`` is G
