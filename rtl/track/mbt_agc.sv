@@ -238,8 +238,7 @@ module mbt_agc
   logic        [LOOP_W-1:0] room_high_q;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
-  logic signed [      15:0] room_base;
-  logic        [       5:0] unused_loop_carry;
+  logic        [       9:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
 
@@ -305,15 +304,6 @@ module mbt_agc
     end
   end
 
-  always_comb begin
-    gain_start = cfg_i.gain_init;
-    if (cfg_i.gain_init < GAIN_MIN) begin
-      gain_start = GAIN_MIN;
-    end else if (cfg_i.gain_init > GAIN_TOP || cfg_i.gain_init > cfg_i.gain_max) begin
-      gain_start = gain_high;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_high_q <= '0;
@@ -323,15 +313,28 @@ module mbt_agc
   end
 
   // Room to each limit
-  assign room_base = reset_gain_i ? gain_start : gain_q;
+  // A load sets the gain to GAIN_MIN, gain_high or gain_init, and each has
+  // its own room adders from cfg_i. The choice follows the adds and reads the
+  // sign of the room above gain_init, because cfg_i arrives late in the clock
+  // and a compare ahead of the adders missed it.
+  logic [LOOP_W-1:0] gain_room_low;
+  logic [LOOP_W-1:0] gain_room_high;
+  logic [LOOP_W-1:0] init_room_low;
+  logic [LOOP_W-1:0] init_room_high;
+  logic [LOOP_W-1:0] top_room_low;
+  logic [LOOP_W-1:0] floor_room_high;
+  logic [LOOP_W-1:0] load_room_low;
+  logic [LOOP_W-1:0] load_room_high;
+  logic              init_below;
+  logic              init_above;
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_room_low_add (
       .a_i    (LOOP_W'(GAIN_MIN)),
-      .b_i    (~LOOP_W'(room_base)),
+      .b_i    (~LOOP_W'(gain_q)),
       .carry_i(1'b1),
-      .sum_o  (room_low),
+      .sum_o  (gain_room_low),
       .carry_o(unused_loop_carry[2])
   );
 
@@ -339,11 +342,72 @@ module mbt_agc
       .WIDTH(LOOP_W)
   ) u_room_high_add (
       .a_i    (LOOP_W'(gain_high)),
-      .b_i    (~LOOP_W'(room_base)),
+      .b_i    (~LOOP_W'(gain_q)),
       .carry_i(1'b1),
-      .sum_o  (room_high),
+      .sum_o  (gain_room_high),
       .carry_o(unused_loop_carry[3])
   );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_room_low),
+      .carry_o(unused_loop_carry[6])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_high_add (
+      .a_i    (LOOP_W'(gain_high)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_room_high),
+      .carry_o(unused_loop_carry[7])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_top_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(gain_high)),
+      .carry_i(1'b1),
+      .sum_o  (top_room_low),
+      .carry_o(unused_loop_carry[8])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_floor_high_add (
+      .a_i    (LOOP_W'(gain_high)),
+      .b_i    (~LOOP_W'(GAIN_MIN)),
+      .carry_i(1'b1),
+      .sum_o  (floor_room_high),
+      .carry_o(unused_loop_carry[9])
+  );
+
+  assign init_below = cfg_i.gain_init < GAIN_MIN;
+  assign init_above = init_room_high[LOOP_W-1];
+
+  always_comb begin
+    gain_start     = cfg_i.gain_init;
+    load_room_low  = init_room_low;
+    load_room_high = init_room_high;
+    if (init_below) begin
+      gain_start     = GAIN_MIN;
+      load_room_low  = '0;
+      load_room_high = floor_room_high;
+    end else if (init_above) begin
+      gain_start     = gain_high;
+      load_room_low  = top_room_low;
+      load_room_high = '0;
+    end
+  end
+
+  assign room_low  = reset_gain_i ? load_room_low : gain_room_low;
+  assign room_high = reset_gain_i ? load_room_high : gain_room_high;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
