@@ -238,7 +238,7 @@ module mbt_agc
   logic        [LOOP_W-1:0] room_high_q;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
-  logic        [       9:0] unused_loop_carry;
+  logic        [      10:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
 
@@ -314,9 +314,10 @@ module mbt_agc
 
   // Room to each limit
   // A load sets the gain to GAIN_MIN, gain_high or gain_init, and each has
-  // its own room adders from cfg_i. The choice follows the adds and reads the
-  // sign of the room above gain_init, because cfg_i arrives late in the clock
-  // and a compare ahead of the adders missed it.
+  // its own room adders from cfg_i. The choice follows the adds, because
+  // cfg_i arrives late in the clock and a compare ahead of the adders missed
+  // it. It tests gain_init against the raw gain_max, which skips the clamp and
+  // gives the same answer whenever gain_init is at least GAIN_MIN.
   logic [LOOP_W-1:0] gain_room_low;
   logic [LOOP_W-1:0] gain_room_high;
   logic [LOOP_W-1:0] init_room_low;
@@ -325,6 +326,7 @@ module mbt_agc
   logic [LOOP_W-1:0] floor_room_high;
   logic [LOOP_W-1:0] load_room_low;
   logic [LOOP_W-1:0] load_room_high;
+  logic [LOOP_W-1:0] init_order;
   logic              init_below;
   logic              init_above;
 
@@ -388,8 +390,18 @@ module mbt_agc
       .carry_o(unused_loop_carry[9])
   );
 
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_order_add (
+      .a_i    (LOOP_W'(cfg_i.gain_max)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_order),
+      .carry_o(unused_loop_carry[10])
+  );
+
   assign init_below = cfg_i.gain_init < GAIN_MIN;
-  assign init_above = init_room_high[LOOP_W-1];
+  assign init_above = cfg_i.gain_init > GAIN_TOP || init_order[LOOP_W-1];
 
   always_comb begin
     gain_start     = cfg_i.gain_init;
@@ -445,7 +457,7 @@ module mbt_agc
 
   logic unused_loop;
   assign unused_loop = ^{unused_loop_carry, below_low[LOOP_W-2:0], above_high[LOOP_W-2:0],
-                         gain_next[LOOP_W-1:16]};
+                         init_order[LOOP_W-2:0], gain_next[LOOP_W-1:16]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
