@@ -368,7 +368,7 @@ Beacon receiver: design
 - The line test cannot see a line whose neighbour M + GAP + 1 to M + GAP + G bins away is within a factor `LINE_RATIO` in power, excluded and held lines included, and at 1 MSPS with the recommended settings a hump-edge window still passes it with a probability of up to 0.22; the acquisition page states both.
 - A seed tick late in its interval leaves chain samples mixed under the acquisition's NCO in the next interval, which still counts; no case was found where this changes a loss or recovery count.
 - The lock-dwell check assumes loops of the design procedure (damping 0.7071); for another loop the host must size the dwell, and a narrow loop at short updates (2.5 Hz third order at 64 us) is refused for every 16-bit dwell.
-- `BIN_FREQ` is not checked against R, H and D, and the order of the lock thresholds, of `GAIN_INIT` and `GAIN_MAX`, and `BW_DB` are not checked; the units use them as written, and a wrong `BIN_FREQ` moves every sweep step and reported frequency.
+- `BIN_FREQ` is not checked against R, H and D, and the order of the lock thresholds, of `GAIN_INIT` and `GAIN_MAX`, and `BW_DB` are not checked; the units use them as written, and a wrong `BIN_FREQ` moves every sweep step and reported frequency. The AGC still limits its gain to -24.0 and min(`GAIN_MAX`, 23.996) whatever the two gain fields hold.
 - The model's loop design (`dv/model/mbt_model/loop_design.py`) drops a real integrator of very narrow third-order loops ((wn T)^3 below about 1e-9) through a fixed root tolerance; no test uses such a loop.
 - Clearing ENABLE drops the measurement interval in progress, but records of later complete intervals still come in IDLE, because records do not depend on ENABLE.
 - The mixer saturation flag can never be raised, because the sine never reaches full scale, and the CIC comb flag cannot be raised with a legal pre-shift; both flags are kept, and top-level assertions check that neither rises.
