@@ -674,10 +674,17 @@ detector value, unless ``freeze_i`` is high,
 .. code-block:: text
 
    G' = G + ((target - P) >>> (loop_shift + 1))
-   G  = G' limited to [-24.0, gain_max]
+   G  = G' limited to [-24.0, GAIN_HI]
 
+G always lies in [-24.0, GAIN_HI]. In Q8.8 the lower bound is -6144, and
+GAIN_HI = min(``gain_max``, 6143), where 6143 is 23.996. A ``gain_max`` below
+-6144 is treated as -6144. With these bounds gs stays within -24 to 23, the
+range that the gain application and the measurement unit are built for.
 ``status_o.gain_limit`` pulses when G' was limited. ``reset_gain_i`` loads
-``gain_init`` and takes priority over an update in the same clock. The extra
+``gain_init``, limited to the same range without a pulse on
+``status_o.gain_limit``, and takes priority over an update in the same clock.
+Note that a ``gain_max`` lowered below G by a live commit leaves G where it is
+until the next update or load, which is limited to the new GAIN_HI. The extra
 shift by one turns a power error into an amplitude step, so the loop gain per
 update is ``2^-loop_shift``. A value of 2 or more is recommended because the
 gain reaches the sums with up to one sum of delay. ``status_o.gain_log2`` is G
@@ -784,7 +791,7 @@ Port               Dir    Type                Notes
 clk_i, rst_ni      in     logic
 cfg_i              in     agc_cfg_t
 freeze_i           in     logic               level, hold G
-reset_gain_i       in     logic               pulse, G = gain_init
+reset_gain_i       in     logic               pulse, G = gain_init limited to [-24.0, GAIN_HI]
 set_i              in     loop_set_t          from the decimation chain
 sum_i              in     coh_sum_t           detector input
 set_o              out    loop_set_t          scaled set, ``AGC_LATENCY`` clocks after set_i
@@ -868,6 +875,8 @@ The RTL checks these properties with concurrent assertions:
 
 * The gain used for a set does not change while its lanes are scaled.
 * A limited integrator (nu, rho, AGC gain) raises its flag in the same update.
+* The AGC gain lies in [-24.0, 23.996], a load gives ``gain_init`` limited
+  without raising the flag, and an update leaves the gain at or below GAIN_HI.
 * ``nco_cmd_o.valid`` is only asserted in ``TRK_FLL`` or ``TRK_PLL``.
 * The FLL term is only added in PLL mode while ``h < handover_updates``.
 * A second-order PLL update leaves rho at zero.

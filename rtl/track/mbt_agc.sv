@@ -25,6 +25,7 @@ module mbt_agc
 
   localparam int unsigned SQUARE_W = 16;
   localparam logic signed [15:0] GAIN_MIN = -16'sd6144;
+  localparam logic signed [15:0] GAIN_TOP = 16'sd6143;
 
   // ---------------------------------------------------------------------------
   // Detector
@@ -212,9 +213,19 @@ module mbt_agc
   // registered every clock from the gain, or from the initial gain in a reset
   // clock. It is one clock late only after a loop update, and the next update
   // is a sum later.
+  //
+  // The gain stays within [GAIN_MIN, gain_high], where gain_high is gain_max
+  // held to GAIN_MIN and GAIN_TOP. Larger gains would shift the product out
+  // of the rounding word, and the measurement unit takes gs up to 23 only.
+  // A restart commit brings a new gain_init and gain_max in the same clock as
+  // reset_gain_i, so the load and the room are limited from cfg_i directly.
+  // The update selects the registered copy, which its room was formed from.
   localparam int unsigned LOOP_W = 20;
 
   logic signed [      15:0] gain_q;
+  logic signed [      15:0] gain_high;
+  logic signed [      15:0] gain_high_q;
+  logic signed [      15:0] gain_start;
   logic        [LOOP_W-1:0] gain_error;
   logic        [LOOP_W-1:0] error_q;
   logic                     error_valid_q;
@@ -227,8 +238,7 @@ module mbt_agc
   logic        [LOOP_W-1:0] room_high_q;
   logic        [LOOP_W-1:0] below_low;
   logic        [LOOP_W-1:0] above_high;
-  logic signed [      15:0] room_base;
-  logic        [       5:0] unused_loop_carry;
+  logic        [      10:0] unused_loop_carry;
   logic                     limit_low;
   logic                     limit_high;
 
@@ -284,28 +294,132 @@ module mbt_agc
       .carry_o(unused_loop_carry[1])
   );
 
+  // Limits of the gain
+  always_comb begin
+    gain_high = cfg_i.gain_max;
+    if (cfg_i.gain_max < GAIN_MIN) begin
+      gain_high = GAIN_MIN;
+    end else if (cfg_i.gain_max > GAIN_TOP) begin
+      gain_high = GAIN_TOP;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_high_q <= '0;
+    end else begin
+      gain_high_q <= gain_high;
+    end
+  end
+
   // Room to each limit
-  assign room_base = reset_gain_i ? cfg_i.gain_init : gain_q;
+  // A load sets the gain to GAIN_MIN, gain_high or gain_init, and each has
+  // its own room adders from cfg_i. The choice follows the adds, because
+  // cfg_i arrives late in the clock and a compare ahead of the adders missed
+  // it. It tests gain_init against the raw gain_max, which skips the clamp and
+  // gives the same answer whenever gain_init is at least GAIN_MIN.
+  logic [LOOP_W-1:0] gain_room_low;
+  logic [LOOP_W-1:0] gain_room_high;
+  logic [LOOP_W-1:0] init_room_low;
+  logic [LOOP_W-1:0] init_room_high;
+  logic [LOOP_W-1:0] top_room_low;
+  logic [LOOP_W-1:0] floor_room_high;
+  logic [LOOP_W-1:0] load_room_low;
+  logic [LOOP_W-1:0] load_room_high;
+  logic [LOOP_W-1:0] init_order;
+  logic              init_below;
+  logic              init_above;
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_room_low_add (
       .a_i    (LOOP_W'(GAIN_MIN)),
-      .b_i    (~LOOP_W'(room_base)),
+      .b_i    (~LOOP_W'(gain_q)),
       .carry_i(1'b1),
-      .sum_o  (room_low),
+      .sum_o  (gain_room_low),
       .carry_o(unused_loop_carry[2])
   );
 
   mbt_prefix_add #(
       .WIDTH(LOOP_W)
   ) u_room_high_add (
-      .a_i    (LOOP_W'(cfg_i.gain_max)),
-      .b_i    (~LOOP_W'(room_base)),
+      .a_i    (LOOP_W'(gain_high)),
+      .b_i    (~LOOP_W'(gain_q)),
       .carry_i(1'b1),
-      .sum_o  (room_high),
+      .sum_o  (gain_room_high),
       .carry_o(unused_loop_carry[3])
   );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_room_low),
+      .carry_o(unused_loop_carry[6])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_high_add (
+      .a_i    (LOOP_W'(gain_high)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_room_high),
+      .carry_o(unused_loop_carry[7])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_top_low_add (
+      .a_i    (LOOP_W'(GAIN_MIN)),
+      .b_i    (~LOOP_W'(gain_high)),
+      .carry_i(1'b1),
+      .sum_o  (top_room_low),
+      .carry_o(unused_loop_carry[8])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_floor_high_add (
+      .a_i    (LOOP_W'(gain_high)),
+      .b_i    (~LOOP_W'(GAIN_MIN)),
+      .carry_i(1'b1),
+      .sum_o  (floor_room_high),
+      .carry_o(unused_loop_carry[9])
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(LOOP_W)
+  ) u_init_order_add (
+      .a_i    (LOOP_W'(cfg_i.gain_max)),
+      .b_i    (~LOOP_W'(cfg_i.gain_init)),
+      .carry_i(1'b1),
+      .sum_o  (init_order),
+      .carry_o(unused_loop_carry[10])
+  );
+
+  assign init_below = cfg_i.gain_init < GAIN_MIN;
+  assign init_above = cfg_i.gain_init > GAIN_TOP || init_order[LOOP_W-1];
+
+  always_comb begin
+    gain_start     = cfg_i.gain_init;
+    load_room_low  = init_room_low;
+    load_room_high = init_room_high;
+    if (init_below) begin
+      gain_start     = GAIN_MIN;
+      load_room_low  = '0;
+      load_room_high = floor_room_high;
+    end else if (init_above) begin
+      gain_start     = gain_high;
+      load_room_low  = top_room_low;
+      load_room_high = '0;
+    end
+  end
+
+  assign room_low  = reset_gain_i ? load_room_low : gain_room_low;
+  assign room_high = reset_gain_i ? load_room_high : gain_room_high;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,7 +457,7 @@ module mbt_agc
 
   logic unused_loop;
   assign unused_loop = ^{unused_loop_carry, below_low[LOOP_W-2:0], above_high[LOOP_W-2:0],
-                         gain_next[LOOP_W-1:16]};
+                         init_order[LOOP_W-2:0], gain_next[LOOP_W-1:16]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,10 +466,10 @@ module mbt_agc
     end else begin
       status_o.gain_limit <= 1'b0;
       if (reset_gain_i) begin
-        gain_q <= cfg_i.gain_init;
+        gain_q <= gain_start;
       end else if (step_valid_q && !freeze_i) begin
         status_o.gain_limit <= limit_low || limit_high;
-        gain_q <= limit_low ? GAIN_MIN : limit_high ? cfg_i.gain_max : 16'(gain_next);
+        gain_q <= limit_low ? GAIN_MIN : limit_high ? gain_high_q : 16'(gain_next);
       end
     end
   end
@@ -558,10 +672,21 @@ module mbt_agc
       gain_limit_flag_a,
       (step_valid_q && !freeze_i && !reset_gain_i && (limit_low || limit_high)) |=> status_o.gain_limit,
       clk_i, rst_ni)
-  `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN, clk_i, rst_ni)
+  `MBT_ASSERT(gain_in_range_a, gain_q >= GAIN_MIN && gain_q <= GAIN_TOP, clk_i, rst_ni)
+  `MBT_ASSERT(gain_high_range_a, gain_high_q >= GAIN_MIN && gain_high_q <= GAIN_TOP, clk_i, rst_ni)
+  `MBT_ASSERT(gain_load_a, reset_gain_i |=> gain_q == $past(gain_start) && !status_o.gain_limit,
+              clk_i, rst_ni)
+  `MBT_ASSERT(gain_start_range_a, gain_start >= GAIN_MIN && gain_start <= gain_high, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic gain_update;
+
+  assign gain_update = step_valid_q && !freeze_i && !reset_gain_i;
+
+  `MBT_ASSERT(gain_update_range_a, gain_update |=> gain_q <= $past(gain_high_q), clk_i, rst_ni)
+`endif
   `MBT_ASSERT(
       room_current_a,
-      step_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(cfg_i.gain_max - gain_q),
+      step_valid_q |-> room_low_q == LOOP_W'(GAIN_MIN - gain_q) && room_high_q == LOOP_W'(gain_high_q - gain_q),
       clk_i, rst_ni)
 
 endmodule
