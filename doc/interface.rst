@@ -921,8 +921,10 @@ Before the first such read after reset the captured values are zero.
      - 30
      - ``FREE_RUNNING``
      - 0
-     - No PPS edge accepted since the flywheel took over, captured with
-       ``TICKS``
+     - No PPS edge accepted since reset, or since the flywheel took over,
+       captured with ``TICKS``. The field reads its reset value 0 until the
+       first ``TIME_SECONDS`` read captures the live value, which is 1 from
+       reset until the first accepted edge.
    * - 0x080
      - ``FIFO_LEVEL``
      - 7:0
@@ -2321,7 +2323,9 @@ the first such read.
      - 30
      - ``FREE_RUNNING``
      - 0
-     - No PPS edge accepted since the flywheel took over, captured
+     - No PPS edge accepted since reset, or since the flywheel took over,
+       captured. The field reads 0 until the first ``TIME_SECONDS`` read,
+       as in the receiver.
    * - 0x040
      - ``SHADOW_CHECK``
      - 16:0
