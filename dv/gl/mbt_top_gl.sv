@@ -68,6 +68,13 @@ module mbt_top
     assign ctrl_i = acq_ctrl_t'(u_gates.u_acq.ctrl_i);
   end
 
+  if (1) begin : u_agc
+    loop_set_t set_i;
+    loop_set_t set_o;
+    assign set_i = loop_set_t'(u_gates.u_agc.set_i);
+    assign set_o = loop_set_t'(u_gates.u_agc.set_o);
+  end
+
   if (1) begin : u_meas
     meas_cfg_t cfg_i;
     loop_set_t set_i;
