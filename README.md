@@ -332,9 +332,6 @@ Beacon receiver: timing and layout
 
 Beacon receiver: tests kept as known failures
 
-- `reset_pps_held`, `reset_pps_held_traffic` (`make test-top`): with `pps_i` high from before the reset until 1,500 to 4,500 clocks after the release, at power-on and after a reset in mid-operation, the timestamp takes the high level for an edge. From about 9 clocks after the release `FLAGS.PPS` reads 1, `TIME_SECONDS` 1 and `FREE_RUNNING` 0, and the ticks restart, although `pps_i` never rose.
-- `commit_idle_limits` (`make test-top`): a COMMIT in IDLE that moves FE_FMIN and FE_FMAX above (or below) the previous limits, with a nominal inside the new ones, leaves the NCO at 0x0029978879DDC06C (0x002996C879DDC06C for the limits below) with `CLAMP_HIT` set, instead of at the nominal 0x002997E879DDC06C (0x0029966879DDC06C). The values are those that the NCO's own clamp loads at the new limits, as if the host load had been clamped with the previous limits first.
-- `agc_gain_floor`, `agc_gain_ceiling` (`make test-top`): SEARCH loads `GAIN_INIT` without the limits of the tracking page. A `GAIN_INIT` of -24.004 trips the AGC assertion `gain_in_range_a` in the clock of the load, and one of 52.0 or 112.0 with `GAIN_MAX` 0x7FFF reads back as it was written instead of 23.996 (0x17FF), while the AGC output wraps (full-scale lanes of the wrong sign at 52.0, unsaturated lanes at 112.0).
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
 
 CI
