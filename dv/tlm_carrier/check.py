@@ -277,7 +277,9 @@ def check_lock(trace, checker):
         cycle, re, im = entry[1], entry[2], entry[3]
         for point, bits in trace.ctrl:
             if previous < point <= cycle + 1 and (bits["clear"] or bits["load"] or bits["handover"]):
-                average, locked, count = 0, False, 0
+                average, count = 0, 0
+                if bits["clear"]:
+                    locked = False
         previous = cycle + 1
         levels, _ = trace.ctrl_at(cycle + 1)
         if not levels["run"]:

@@ -53,15 +53,16 @@ module tb_tlm_carrier;
   );
 
   mbt_tlm_lock u_lock (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .cfg_i   (lock_cfg),
-      .run_i   (ctrl.run),
-      .clear_i (ctrl.clear || ctrl.load || ctrl.handover),
-      .update_i(lock_valid),
-      .cos_i   (lock_cos),
-      .metric_o(lock_metric),
-      .locked_o(carrier_locked)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cfg_i    (lock_cfg),
+      .run_i    (ctrl.run),
+      .clear_i  (ctrl.clear),
+      .restart_i(ctrl.load || ctrl.handover),
+      .update_i (lock_valid),
+      .cos_i    (lock_cos),
+      .metric_o (lock_metric),
+      .locked_o (carrier_locked)
   );
 
   mbt_tlm_esn0 u_esn0 (
