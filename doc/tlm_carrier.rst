@@ -649,7 +649,11 @@ handover_busy   QPSK at 0.002 Rs, both loops steering through a handover of   15
                 400 updates, band-edge errors 20 to 28 clocks after every     a busy engine
                 fourth symbol. At least 3 FLL requests meet a Costas request
                 in the same clock and 10 find the engine busy
+lock_restarts   BPSK lock as in lock_dwell with a load at symbol 1,200, a     in lock through both, out of
+                handover at 1,600 and a clear at 2,200. In lock after the     lock after the clear, relock
+                load and the handover with the metric restarted, out of
+                lock after the clear, locked at the end
 ==============  ============================================================  ============================
 
-The first nine rows take about 110 CPU-seconds, and the three after them add
-about 25 with the coverage counters on.
+The first nine rows take about 110 CPU-seconds, and the four after them add
+about 28 with the coverage counters on.

@@ -448,7 +448,8 @@ def main():
         locked, transitions = check_lock(trace, checker)
         seen = check_fll_status(trace, checker)
 
-    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell", "zero_symbols"):
+    if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell", "zero_symbols",
+                "lock_restarts"):
         errors = phase_errors(trace, len(trace.symbols) - 500)
         print(f"phase error over the last 500 symbols: RMS {rms(errors):.4f} turn")
         if rms(errors) > 0.02:
@@ -471,6 +472,22 @@ def main():
             checker.fail(f"{len(zeros)} zero symbols in the burst, expected 500")
         if transitions != 3:
             checker.fail(f"{transitions} lock state changes, zero symbols should unlock and relock")
+    if name == "lock_restarts":
+        def state_after(symbol):
+            entry = trace.symbols[symbol]
+            return step_value(trace.lock, entry[1] + LOCK_SAMPLE, (0, 0))
+        after_load, after_handover, after_clear = (state_after(n) for n in (1200, 1600, 2200))
+        print(f"after the load {after_load}, after the handover {after_handover}, "
+              f"after the clear {after_clear}, {transitions} lock state changes")
+        if not (after_load[1] and after_handover[1]):
+            checker.fail("a load or a handover in lock put the detector out of lock")
+        if after_load[0] >= trace.cfg["lock_thresh"] or after_handover[0] >= trace.cfg["lock_thresh"]:
+            checker.fail("the metric did not restart at a load or a handover")
+        if after_clear[1]:
+            checker.fail("the detector stayed in lock through a clear")
+        # The clear unlocks outside the metric tests, so the model counts the first lock and the relock
+        if transitions != 2:
+            checker.fail(f"{transitions} lock state changes on metrics, expected the lock and the relock")
     if name == "lock_dwell" and transitions < 3:
         checker.fail(f"{transitions} lock state changes, the noise burst should give 3")
     if name == "fll_pullin":

@@ -157,6 +157,13 @@ def test_settings(name):
         cfg.update({"amplitude_burst": 0.0, "sigma_burst": 0.0, "sigma_from": 1500,
                     "sigma_to": 2000})
         return cfg, schedule
+    if name == "lock_restarts":
+        # A load and a handover in lock restart the average and keep the state, a clear unlocks
+        cfg, schedule = costas_test(0, 2, 3000, 0.0)
+        schedule += [ctrl_line(1200, costas=1, load=1), ctrl_line(1201, costas=1),
+                     ctrl_line(1600, costas=1, handover=1), ctrl_line(1601, costas=1),
+                     ctrl_line(2200, costas=1, clear=1), ctrl_line(2201, costas=1)]
+        return cfg, schedule
     if name == "alarm":
         cfg, schedule = costas_test(1, 3, 2500, 0.0)
         cfg.update({"be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**8,
