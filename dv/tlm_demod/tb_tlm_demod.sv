@@ -18,12 +18,14 @@ module tb_tlm_demod;
   nco_cmd_t nco_cmd;
   tlm_interp_t symbol;
   tlm_demod_status_t status;
+  logic settled;
 
   mbt_tlm_demod u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .cfg_i       (cfg),
       .ctrl_i      (ctrl),
+      .settled_i   (settled),
       .sample_i    (sample),
       .nco_status_i(nco_status),
       .nco_cmd_o   (nco_cmd),
@@ -276,7 +278,6 @@ module tb_tlm_demod;
 
   task automatic sequencer_clock();
     longint unsigned waited;
-    bit settled;
     waited = cycle - entry_cycle;
     if (++symbol_prescale == symbol_clocks) begin
       symbol_prescale = 0;
@@ -380,6 +381,13 @@ module tb_tlm_demod;
         $fdisplay(symbol_log, "%0d %0d %0d %0d", sample_index, state, longint'(symbol.data.re),
                   longint'(symbol.data.im));
         symbol_count++;
+      end
+      checks++;
+      if (status.timing_settled !== settled) begin
+        if (errors < 20)
+          $error("sample %0d: timing_settled %0d with settled_i %0d", sample_index,
+                 status.timing_settled, settled);
+        errors++;
       end
       if (status.esn0_valid)
         $fdisplay(esn0_log, "%0d %0d %0d", sample_index, symbol_count, longint'(status.esn0_db));
@@ -514,6 +522,7 @@ module tb_tlm_demod;
     errors = 0;
     checks = 0;
     ctrl = '0;
+    settled = 1'b0;
     sample = '0;
     state = TLM_IDLE;
     entry_cycle = 0;
