@@ -439,7 +439,8 @@ def check_events(expect, events, state, marks, restarts, epoch, failures):
         failures.add(f"first event {got[0]} does not leave IDLE")
     wanted = expect.get("events")
     if expect.get("close_events_drop"):
-        check_events_on_taps(wanted, events, got, state, failures)
+        unsent = check_events_on_taps(wanted, events, got, state, failures)
+        check_unsent_counted(unsent, events, marks, failures)
         return
     if wanted is not None and epoch == 0 and [list(g) for g in got] != wanted:
         failures.add(f"events {got}, expected {[tuple(w) for w in wanted]}")
@@ -524,7 +525,8 @@ def check_events_on_taps(wanted, events, got, state, failures):
     if [[before, after] for _, before, after in changes] != [w[:2] for w in wanted]:
         failures.add(f"loop control changes {[(c, b, a) for c, b, a in changes]}, expected "
                      f"{[tuple(w[:2]) for w in wanted]}")
-        return
+        return []
+    unsent = []
     k = 0
     previous = None
     for (cycle, before, after), w in zip(changes, wanted):
@@ -537,12 +539,71 @@ def check_events_on_taps(wanted, events, got, state, failures):
         else:
             info(f"event {tuple(w)} at {cycle}, {cycle - previous} clocks after the one before, "
                  f"was not sent")
+            unsent.append(cycle)
         previous = cycle
     if k != len(got):
         failures.add(f"event packets {got[k:]} match no wanted change")
+    return unsent
 
 
-def check_status_reads(marks, state, events, epoch_start, epoch_end, failures):
+def check_unsent_counted(unsent, events, marks, failures):
+    """An event dropped for a taken place is counted: FLAGS.RECORD_DROP in the
+    next FLAGS read and DROPPED in the next event packet's header."""
+    flag = 1 << regs.FLAG_BITS["RECORD_DROP"]
+    for cycle in unsent:
+        seen = False
+        later = [e for e in events if e["cycle"] is not None and e["cycle"] > cycle]
+        if later:
+            seen = True
+            if later[0]["dropped"] < 1:
+                failures.add(f"event packet {later[0]['sequence']} after the event not sent at "
+                             f"{cycle} has DROPPED {later[0]['dropped']}")
+        reads = [a for a in marks["apb"] if not a["write"] and not a["err"] and a["cycle"] > cycle + 8
+                 and a["addr"] == regs.addr("FLAGS")]
+        clears = [a["cycle"] for a in marks["apb"] if a["write"] and a["addr"] == regs.addr("FLAGS")
+                  and a["data"] & flag and a["cycle"] > cycle]
+        if reads and not any(c < reads[0]["cycle"] for c in clears):
+            seen = True
+            if not reads[0]["data"] & flag:
+                failures.add(f"FLAGS at {reads[0]['cycle']} has RECORD_DROP clear after the event not "
+                             f"sent at {cycle}")
+        if not seen:
+            failures.add(f"no FLAGS read or later event packet shows the drop of the event at {cycle}")
+
+
+def transition_causes(expect, state, events, failures):
+    """Clock and cause of every sequencer transition in the epoch.
+
+    A state change on the taps takes the cause of its event packet. The output
+    unit may drop an event whose place is taken, and then the cause is the one
+    row of the transition table that fits, or the wanted event list's.
+    Transitions that keep the state (a restart in PULL_IN) come from their packets.
+    """
+    wanted = expect.get("events") or []
+    transitions = []
+    used = set()
+    for n, (cycle, before, after) in enumerate(state.changes()):
+        match = next((k for k, e in enumerate(events) if k not in used and e["cycle"] is not None
+                      and abs(e["cycle"] - cycle) <= EVENT_SLACK
+                      and (e["source"], e["target"]) == (regs.STATE[before], regs.STATE[after])), None)
+        if match is not None:
+            used.add(match)
+            transitions.append((cycle, events[match]["cause"]))
+            continue
+        rows = [cause for (source, cause), target in seq.TRANSITIONS.items() if target == after
+                and (source == before or (source == "any" and before != "IDLE"))]
+        if len(rows) == 1:
+            transitions.append((cycle, regs.CAUSE[rows[0]]))
+        elif n < len(wanted) and wanted[n][:2] == [before, after]:
+            transitions.append((cycle, regs.CAUSE[wanted[n][2]]))
+        else:
+            failures.add(f"no cause for the change {before} -> {after} at {cycle} without an event")
+    transitions += [(e["cycle"], e["cause"]) for k, e in enumerate(events)
+                    if k not in used and e["cycle"] is not None]
+    return sorted(transitions)
+
+
+def check_status_reads(marks, state, transitions, epoch_start, epoch_end, failures):
     for access in marks["apb"]:
         if access["write"] or access["addr"] != regs.addr("STATUS") or access["err"]:
             continue
@@ -556,10 +617,10 @@ def check_status_reads(marks, state, events, epoch_start, epoch_end, failures):
                          f"loop control says {name}")
         if regs.status_field(word, "OWNER") != seq.OWNER[name]:
             failures.add(f"STATUS at {cycle} reads owner {regs.status_field(word, 'OWNER')} in {name}")
-        last = [e for e in events if e["cycle"] is not None and e["cycle"] < cycle - 2]
-        if last and regs.status_field(word, "CAUSE") != last[-1]["cause"]:
+        last = [cause for when, cause in transitions if when < cycle - 2]
+        if last and regs.status_field(word, "CAUSE") != last[-1]:
             failures.add(f"STATUS at {cycle} reads cause {regs.status_field(word, 'CAUSE')}, "
-                         f"last event cause {last[-1]['cause']}")
+                         f"last transition's cause {last[-1]}")
 
 
 def check_status_packets(expect, status, records, line, state, enables, sym_cycles, marks,
@@ -695,7 +756,8 @@ def check_plan(expect, failures):
             p["trigger"] = line.cycle_of(p["seconds"], p["ticks"], p["free"], epoch_end)
             if p["type"] == tp.EVENT:
                 events.append({"source": p["source"], "target": p["target"], "cause": p["cause"],
-                               "cycle": p["trigger"], "sequence": p["sequence"]})
+                               "cycle": p["trigger"], "sequence": p["sequence"],
+                               "dropped": p["dropped"]})
         for kind in (tp.SYMBOL, tp.STATUS, tp.EVENT):
             family = [p for p in packets if (p["type"] == tp.SYMBOL) == (kind == tp.SYMBOL)]
             times = [(p["seconds"], p["ticks"]) for p in family if p["type"] == kind]
@@ -707,7 +769,8 @@ def check_plan(expect, failures):
             events_cycles.setdefault(name, []).append(e["cycle"])
 
         check_events(expect, events, state, marks, restarts, epoch, failures)
-        check_status_reads(marks, state, events, release, epoch_end, failures)
+        transitions = transition_causes(expect, state, events, failures)
+        check_status_reads(marks, state, transitions, release, epoch_end, failures)
         status = [p for p in packets if p["type"] == tp.STATUS]
         in_epoch = cycles[(cycles >= release) & (cycles < epoch_end)]
         records = [p for p in packets if p["type"] in (tp.STATUS, tp.EVENT)]
