@@ -133,6 +133,7 @@ module tb_tlm_ctrl;
       .be_clocks_i     (demod_cfg.carrier.be_clocks),
       .fll_converged_i (demod_status.fll_converged),
       .carrier_locked_i(demod_status.carrier_locked),
+      .lock_confirmed_i(demod_status.lock_confirmed),
       .handover_done_i (demod_status.handover_done),
       .be_alarm_i      (demod_status.be_alarm),
       .state_o         (state),
@@ -574,29 +575,62 @@ module tb_tlm_ctrl;
       fail($sformatf("LOCK timeout: to %0d cause %0d after %0d clocks", seq_event.to,
                      seq_event.cause, cycle - entry));
 
-    // Converge, lock, track
+    // Converge into LOCK with a lock carried through the handover but not
+    // confirmed since: LOCK waits for the confirmation
     status_drive.fll_converged = 1'b1;
     @(posedge clk iff (seq_event.valid && seq_event.to == TLM_LOCK));
+    entry = cycle;
     status_drive.fll_converged = 1'b0;
     status_drive.carrier_locked = 1'b1;
+    status_drive.lock_confirmed = 1'b0;
     status_drive.handover_done = 1'b1;
+    repeat (SYMBOL) begin
+      @(posedge clk);
+      if (seq_event.valid)
+        fail($sformatf("LOCK left to %0d (cause %0d) with the lock not confirmed", seq_event.to,
+                       seq_event.cause));
+    end
+    if (state != TLM_LOCK) fail("not in LOCK while the lock is not confirmed");
+
+    // Confirmation: TRACK once the level has passed the status register
+    status_drive.lock_confirmed = 1'b1;
+    entry = cycle;
     @(posedge clk iff (seq_event.valid));
     if (seq_event.to != TLM_TRACK || seq_event.cause != TLM_CAUSE_LOCKED) fail("no TRACK");
+    if (cycle - entry > 3)
+      fail($sformatf("TRACK %0d clocks after the confirmation, expected 3 at most", cycle - entry));
 
-    // Lock lost, HOLD, regained through LOCK
+    // TRACK reads carrier_locked alone
+    status_drive.lock_confirmed = 1'b0;
+    repeat (100) begin
+      @(posedge clk);
+      if (seq_event.valid) fail("TRACK left on lock_confirmed low with carrier_locked high");
+    end
+    status_drive.lock_confirmed = 1'b1;
+
+    // Lock lost, HOLD, regained through LOCK, where a detector that locks
+    // again is confirmed in the same update
     status_drive.carrier_locked = 1'b0;
+    status_drive.lock_confirmed = 1'b0;
     @(posedge clk iff (seq_event.valid));
     if (seq_event.to != TLM_HOLD || seq_event.cause != TLM_CAUSE_LOCK_LOST) fail("no HOLD");
     repeat (100) @(posedge clk);
     status_drive.carrier_locked = 1'b1;
+    status_drive.lock_confirmed = 1'b1;
     @(posedge clk iff (seq_event.valid));
     if (seq_event.to != TLM_LOCK) fail("HOLD did not return to LOCK");
+    entry = cycle;
     @(posedge clk iff (seq_event.valid));
-    if (seq_event.to != TLM_TRACK) fail("LOCK did not return to TRACK");
+    if (seq_event.to != TLM_TRACK || seq_event.cause != TLM_CAUSE_LOCKED)
+      fail("LOCK did not return to TRACK");
+    if (cycle - entry > 2)
+      fail($sformatf("TRACK %0d clocks after LOCK with the lock confirmed, expected 2 at most",
+                     cycle - entry));
     u_apb.read_check(TLM_ADDR_FLAGS, 1 << TLM_FLAG_LOCK_LOST, 1 << TLM_FLAG_LOCK_LOST, "lock lost");
 
     // HOLD timeout, with the sweep back at the centre
     status_drive.carrier_locked = 1'b0;
+    status_drive.lock_confirmed = 1'b0;
     @(posedge clk iff (seq_event.valid && seq_event.to == TLM_HOLD));
     entry = cycle;
     @(posedge clk iff (seq_event.valid));
@@ -609,6 +643,7 @@ module tb_tlm_ctrl;
     // A band-edge alarm in TRACK is a false lock
     status_drive.fll_converged = 1'b1;
     status_drive.carrier_locked = 1'b1;
+    status_drive.lock_confirmed = 1'b1;
     @(posedge clk iff (seq_event.valid && seq_event.to == TLM_TRACK));
     status_drive.be_alarm = 1'b1;
     @(posedge clk iff (seq_event.valid));

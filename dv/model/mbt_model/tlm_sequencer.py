@@ -36,6 +36,20 @@ LEVELS = {
 STATE_OF_LEVELS = {levels: state for state, levels in LEVELS.items()}
 
 
+def locked(state, carrier_locked, lock_confirmed, handover_done):
+    """Whether the LOCKED cause fires in a state, from the demodulator status levels.
+
+    HOLD returns to LOCK on the lock alone. LOCK goes on to TRACK only on a lock
+    confirmed after the handover, because a lock carried from PULL_IN through the
+    handover can come from the FLL alone.
+    """
+    if state == "HOLD":
+        return bool(carrier_locked)
+    if state == "LOCK":
+        return bool(carrier_locked and lock_confirmed and handover_done)
+    return False
+
+
 def legal(source, cause, target):
     """Whether an event (codes) is a row of the transition table."""
     if not (0 <= source < len(STATES) and 0 <= target < len(STATES) and 0 <= cause < len(CAUSES)):
