@@ -269,15 +269,19 @@ def check_lock(trace, checker):
     unlock_dwell = max(cfg["unlock_dwell"], 1)
     average = 0
     locked = False
-    count = 0
+    confirmed = False
+    lock_count = 0
+    unlock_count = 0
     compared = 0
     transitions = 0
+    confirmations = 0
     previous = -1
     for entry in trace.symbols:
         cycle, re, im = entry[1], entry[2], entry[3]
         for point, bits in trace.ctrl:
             if previous < point <= cycle + 1 and (bits["clear"] or bits["load"] or bits["handover"]):
-                average, count = 0, 0
+                average, lock_count, unlock_count = 0, 0, 0
+                confirmed = False
                 if bits["clear"]:
                     locked = False
         previous = cycle + 1
@@ -287,22 +291,44 @@ def check_lock(trace, checker):
         _, value = costas(re, im, qpsk)
         average = wrap(average + (((value << 7) - average) >> shift), 24)
         metric = average >> 7
-        beyond = metric < unlock_thresh if locked else metric >= lock_thresh
-        if not beyond:
-            count = 0
-        elif count + 1 >= (unlock_dwell if locked else lock_dwell):
-            count = 0
-            locked = not locked
+
+        # Lock count, out of lock or in lock and not confirmed
+        if not (locked and confirmed):
+            lock_count = min(lock_count + 1, 65535) if metric >= lock_thresh else 0
+        if locked:
+            unlock_count = min(unlock_count + 1, 65535) if metric < unlock_thresh else 0
+        if not (locked and confirmed) and lock_count >= lock_dwell:
+            transitions += not locked
+            confirmations += 1
+            locked, confirmed = True, True
+            lock_count, unlock_count = 0, 0
+        elif locked and unlock_count >= unlock_dwell:
             transitions += 1
-        else:
-            count += 1
-        got = step_value(trace.lock, cycle + LOCK_SAMPLE, (0, 0))
+            locked, confirmed = False, False
+            lock_count, unlock_count = 0, 0
+
+        got = step_value(trace.lock, cycle + LOCK_SAMPLE, (0, 0, 0))
         compared += 1
-        if (got[0], bool(got[1])) != (metric, locked):
-            checker.fail(f"lock at symbol {entry[0]}: got {got}, model {(metric, int(locked))}")
+        if (got[0], bool(got[1]), bool(got[2])) != (metric, locked, confirmed):
+            checker.fail(f"lock at symbol {entry[0]}: got {got}, model "
+                         f"{(metric, int(locked), int(confirmed))}")
             break
-    print(f"lock: {compared} metrics compared, {transitions} state changes in the model")
-    return locked, transitions
+    print(f"lock: {compared} metrics compared, {transitions} state changes and "
+          f"{confirmations} confirmations in the model")
+    return locked and confirmed, transitions
+
+
+def confirmation_run(trace, first, last):
+    """Symbol of the first confirmation in [first, last) and the metrics at or
+    above LOCK_THRESH that run up to it, from the trace alone."""
+    lock_thresh = wrap(trace.cfg["lock_thresh"], 16)
+    run = 0
+    for entry in trace.symbols[first:last]:
+        metric, _, confirmed = step_value(trace.lock, entry[1] + LOCK_SAMPLE, (0, 0, 0))
+        run = run + 1 if metric >= lock_thresh else 0
+        if confirmed:
+            return entry[0], run
+    return None, run
 
 
 def check_fll_status(trace, checker):
@@ -455,7 +481,7 @@ def main():
         if rms(errors) > 0.02:
             checker.fail(f"phase error RMS {rms(errors):.4f} turn above 0.02")
         if not locked:
-            checker.fail("not locked at the end")
+            checker.fail("not locked and confirmed at the end")
     if name == "ramp_third":
         # The rate state carries the detector noise, so its mean is compared
         tail = [w[2] for w in trace.writes[-500:]]
@@ -475,16 +501,37 @@ def main():
     if name == "lock_restarts":
         def state_after(symbol):
             entry = trace.symbols[symbol]
-            return step_value(trace.lock, entry[1] + LOCK_SAMPLE, (0, 0))
+            return step_value(trace.lock, entry[1] + LOCK_SAMPLE, (0, 0, 0))
         after_load, after_handover, after_clear = (state_after(n) for n in (1200, 1600, 2200))
-        print(f"after the load {after_load}, after the handover {after_handover}, "
-              f"after the clear {after_clear}, {transitions} lock state changes")
+        before_load, before_handover, before_clear = (state_after(n) for n in (1199, 1599, 2199))
+        print(f"before and after the load {before_load} {after_load}, the handover {before_handover} "
+              f"{after_handover}, the clear {before_clear} {after_clear}, {transitions} lock state changes")
+        if not all(state[1] and state[2] for state in (before_load, before_handover, before_clear)):
+            checker.fail("not locked and confirmed ahead of the load, the handover and the clear")
         if not (after_load[1] and after_handover[1]):
             checker.fail("a load or a handover in lock put the detector out of lock")
+        if after_load[2] or after_handover[2]:
+            checker.fail("a load or a handover left the lock confirmed")
         if after_load[0] >= trace.cfg["lock_thresh"] or after_handover[0] >= trace.cfg["lock_thresh"]:
             checker.fail("the metric did not restart at a load or a handover")
-        if after_clear[1]:
-            checker.fail("the detector stayed in lock through a clear")
+        if after_clear[1] or after_clear[2]:
+            checker.fail("the detector stayed in lock or confirmed through a clear")
+
+        # Confirmation returns after exactly max(LOCK_DWELL, 1) metrics at or above LOCK_THRESH
+        dwell = max(trace.cfg["lock_dwell"], 1)
+        for name_restart, first, last in (("load", 1200, 1600), ("handover", 1600, 2200)):
+            symbol, run = confirmation_run(trace, first, last)
+            print(f"confirmed again {symbol - first if symbol is not None else None} symbols after "
+                  f"the {name_restart}, after {run} metrics at or above the lock threshold")
+            if symbol is None:
+                checker.fail(f"the lock was not confirmed again after the {name_restart}")
+            elif run != dwell:
+                checker.fail(f"confirmed after the {name_restart} on a run of {run} metrics, "
+                             f"expected {dwell}")
+            if any(not step_value(trace.lock, entry[1] + LOCK_SAMPLE, (0, 0, 0))[1]
+                   for entry in trace.symbols[first:last]):
+                checker.fail(f"out of lock between the {name_restart} and the next restart")
+
         # The clear unlocks outside the metric tests, so the model counts the first lock and the relock
         if transitions != 2:
             checker.fail(f"{transitions} lock state changes on metrics, expected the lock and the relock")
@@ -500,7 +547,7 @@ def main():
         if seen["alarm"]:
             checker.fail("band-edge alarm in a true lock")
         if not locked:
-            checker.fail("Costas loop not locked after the handover")
+            checker.fail("Costas loop not locked and confirmed after the handover")
     if name == "handover_busy":
         # The band-edge requests must meet a Costas request in the same clock,
         # and find the engine busy with one, some of each

@@ -30,6 +30,7 @@ module tb_tlm_carrier;
   rate_t loop_rate;
   logic signed [15:0] lock_metric;
   logic carrier_locked;
+  logic lock_confirmed;
   logic esn0_valid;
   logic signed [15:0] esn0_db;
 
@@ -53,16 +54,17 @@ module tb_tlm_carrier;
   );
 
   mbt_tlm_lock u_lock (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .cfg_i    (lock_cfg),
-      .run_i    (ctrl.run),
-      .clear_i  (ctrl.clear),
-      .restart_i(ctrl.load || ctrl.handover),
-      .update_i (lock_valid),
-      .cos_i    (lock_cos),
-      .metric_o (lock_metric),
-      .locked_o (carrier_locked)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (lock_cfg),
+      .run_i      (ctrl.run),
+      .clear_i    (ctrl.clear),
+      .restart_i  (ctrl.load || ctrl.handover),
+      .update_i   (lock_valid),
+      .cos_i      (lock_cos),
+      .metric_o   (lock_metric),
+      .locked_o   (carrier_locked),
+      .confirmed_o(lock_confirmed)
   );
 
   mbt_tlm_esn0 u_esn0 (
@@ -300,12 +302,14 @@ module tb_tlm_carrier;
   logic previous_converged;
   logic previous_alarm;
   logic previous_locked;
+  logic previous_confirmed;
   logic signed [15:0] previous_metric;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lock_metric != previous_metric || carrier_locked != previous_locked) begin
-        $fdisplay(file_lock, "%0d %0d %0d", cycle, lock_metric, carrier_locked);
+      if (lock_metric != previous_metric || carrier_locked != previous_locked
+          || lock_confirmed != previous_confirmed) begin
+        $fdisplay(file_lock, "%0d %0d %0d %0d", cycle, lock_metric, carrier_locked, lock_confirmed);
       end
       if (fll_converged != previous_converged || be_alarm != previous_alarm) begin
         $fdisplay(file_status, "%0d %0d %0d", cycle, fll_converged, be_alarm);
@@ -313,6 +317,7 @@ module tb_tlm_carrier;
       if (esn0_valid) $fdisplay(file_esn0, "%0d %0d", cycle, esn0_db);
       previous_metric    <= lock_metric;
       previous_locked    <= carrier_locked;
+      previous_confirmed <= lock_confirmed;
       previous_converged <= fll_converged;
       previous_alarm     <= be_alarm;
     end
@@ -399,6 +404,7 @@ module tb_tlm_carrier;
     for (int i = 0; i < WRITE_LAND; i++) pending_cmd[i] = '0;
     previous_metric = '0;
     previous_locked = 1'b0;
+    previous_confirmed = 1'b0;
     previous_converged = 1'b0;
     previous_alarm = 1'b0;
     repeat (4) @(posedge clk);

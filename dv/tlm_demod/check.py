@@ -81,8 +81,8 @@ class Run:
         self.symbols = np.array([complex(int(r[2]), int(r[3])) for r in rows])
         self.states = [(int(r[0]), int(r[1]), int(r[2]), r[3], r[4])
                        for r in read_rows(out / "states.txt", 5)]
-        self.status = np.array([[int(w) for w in r] for r in read_rows(out / "status.txt", 17)],
-                               dtype=np.int64).reshape(-1, 17)
+        self.status = np.array([[int(w) for w in r] for r in read_rows(out / "status.txt", 18)],
+                               dtype=np.int64).reshape(-1, 18)
         self.esn0 = np.array([[int(w) for w in r] for r in read_rows(out / "esn0.txt", 3)],
                              dtype=np.int64).reshape(-1, 3)
         self.phase = [tuple(int(w) for w in r) for r in read_rows(out / "phase.txt", 4)]
@@ -93,6 +93,19 @@ class Run:
     def note(self, text):
         self.lines.append(text)
         print(text)
+
+    def check_lock_status(self):
+        """A confirmed lock is a lock, and LOCK goes to TRACK only on a confirmed lock."""
+        if len(self.status) and np.any((self.status[:, 17] == 1) & (self.status[:, 6] == 0)):
+            row = self.status[(self.status[:, 17] == 1) & (self.status[:, 6] == 0)][0]
+            raise Failure(f"lock_confirmed without carrier_locked at sample {row[0]}")
+        previous = None
+        for sample, _, _, name, cause in self.states:
+            if previous == "TLM_LOCK" and name == "TLM_TRACK":
+                rows = self.status[self.status[:, 0] <= sample]
+                if not len(rows) or not (rows[-1, 6] and rows[-1, 17] and rows[-1, 3]):
+                    raise Failure(f"TRACK at sample {sample} without a confirmed lock and the handover")
+            previous = name
 
     # -------------------------------------------------------------------------
     # bench's own NCO against the model
@@ -503,6 +516,7 @@ def main():
     try:
         run = Run(out)
         run.check_nco()
+        run.check_lock_status()
         CHECKS[run.expect["spec"]["kind"]](run)
     except Failure as failure:
         print(f"FAIL {opts.test}: {failure}")

@@ -332,7 +332,8 @@ module tb_tlm_demod;
         end
         TLM_LOCK: begin
           if (status.be_alarm) enter_pull_in("band_edge", 1'b0);
-          else if (status.carrier_locked && status.handover_done) enter(TLM_TRACK, "locked");
+          else if (status.carrier_locked && status.lock_confirmed && status.handover_done)
+            enter(TLM_TRACK, "locked");
           else if (symbols_waited >= lock_timeout) enter_pull_in("lock_timeout", 1'b0);
         end
         TLM_TRACK: begin
@@ -396,14 +397,16 @@ module tb_tlm_demod;
           || status.timing_settled != status_q.timing_settled
           || status.timing_flag != status_q.timing_flag
           || status.carrier_locked != status_q.carrier_locked
+          || status.lock_confirmed != status_q.lock_confirmed
           || status.be_alarm != status_q.be_alarm || status.symbol_slip || status.timing_sat
           || status.loop_sat || status.agc_limit || status.be_error != status_q.be_error)
-        $fdisplay(status_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        $fdisplay(status_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                   sample_index, symbol_count, status.fll_converged, status.handover_done,
                   status.timing_settled, status.timing_flag, status.carrier_locked, status.be_alarm,
                   status.symbol_slip, status.timing_sat, status.loop_sat, status.agc_limit,
                   longint'(status.be_error), longint'(status.lock_metric),
-                  longint'(status.rate_offset), longint'(status.agc_gain), status.sat);
+                  longint'(status.rate_offset), longint'(status.agc_gain), status.sat,
+                  status.lock_confirmed);
       status_q <= status;
     end
   end

@@ -7,6 +7,7 @@ from pathlib import Path
 
 from . import tlm_demod as dm
 from . import tlm_loopback as lb
+from . import tlm_sequencer as seq
 
 IDLE, PULL_IN, SWEEP, LOCK, TRACK, HOLD = range(6)
 NAMES = ("TLM_IDLE", "TLM_PULL_IN", "TLM_SWEEP", "TLM_LOCK", "TLM_TRACK", "TLM_HOLD")
@@ -111,7 +112,7 @@ class Bench:
         elif self.state == LOCK:
             if d.be_alarm():
                 self.enter_pull_in("band_edge", index)
-            elif self.locked and d.handover_done(ctrl):
+            elif seq.locked("LOCK", self.locked, d.confirmed, d.handover_done(ctrl)):
                 self.enter(TRACK, "locked", index)
             elif symbols >= cfg.get("lock_timeout", 0):
                 self.enter_pull_in("lock_timeout", index)
@@ -121,7 +122,7 @@ class Bench:
             elif not self.locked:
                 self.enter(HOLD, "lock_lost", index)
         elif self.state == HOLD:
-            if self.locked:
+            if seq.locked("HOLD", self.locked, d.confirmed, False):
                 self.enter(LOCK, "locked", index)
             elif symbols >= cfg.get("hold_timeout", 0):
                 self.frame = (self.loop.nco_freq, self.loop.nco_rate, now)
@@ -213,8 +214,9 @@ class Bench:
         row = (int(d.fll_converged(ctrl)), int(d.handover_done(ctrl)), 0, int(abs(d.nu_t) > self.cfg["int_flag"]),
                int(d.locked), int(d.be_alarm()), 0, 0, 0, 0,
                (be_error >> 8) if be_error is not None else (self.last_status[10] if self.last_status else 0),
-               d.lock_average >> 7, d.nu_t, d.gain, 0)
-        if row[:6] != (self.last_status or (None,) * 6)[:6] or be_error is not None:
+               d.lock_average >> 7, d.nu_t, d.gain, 0, int(d.confirmed))
+        last = self.last_status or (None,) * 16
+        if row[:6] != last[:6] or row[15] != last[15] or be_error is not None:
             self.logs["status"].write(f"{index} {self.symbols} " + " ".join(str(v) for v in row) + "\n")
         self.last_status = row
 

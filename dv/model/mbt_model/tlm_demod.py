@@ -120,6 +120,7 @@ class Demod:
         self.lock_average = 0
         self.lock_count = 0
         self.unlock_count = 0
+        self.confirmed = False
 
     def control(self, ctrl):
         """Pulses and the levels that arm a reload, once per sample ahead of it."""
@@ -276,14 +277,17 @@ class Demod:
             self.lock_average += (c * 128 - self.lock_average) >> cfg["lock_avg_shift"]
             metric = self.lock_average >> 7
             events.append(("lock_metric", metric))
-            if not self.locked:
-                self.lock_count = self.lock_count + 1 if metric >= cfg["lock_thresh"] else 0
-                if self.lock_count >= max(cfg["lock_dwell"], 1):
-                    self.locked, self.lock_count, self.unlock_count = True, 0, 0
-            else:
-                self.unlock_count = self.unlock_count + 1 if metric < cfg["unlock_thresh"] else 0
-                if self.unlock_count >= max(cfg["unlock_dwell"], 1):
-                    self.locked, self.lock_count, self.unlock_count = False, 0, 0
+            # A lock from out of lock is confirmed at once, a lock kept
+            # through a load or a handover once the dwell passes again
+            steady = self.locked and self.confirmed
+            if not steady:
+                self.lock_count = min(self.lock_count + 1, 65535) if metric >= cfg["lock_thresh"] else 0
+            if self.locked:
+                self.unlock_count = min(self.unlock_count + 1, 65535) if metric < cfg["unlock_thresh"] else 0
+            if not steady and self.lock_count >= max(cfg["lock_dwell"], 1):
+                self.locked, self.confirmed, self.lock_count, self.unlock_count = True, True, 0, 0
+            elif self.locked and self.unlock_count >= max(cfg["unlock_dwell"], 1):
+                self.locked, self.confirmed, self.lock_count, self.unlock_count = False, False, 0, 0
 
             # Es/N0
             p = int(value.real) ** 2 + int(value.imag) ** 2
