@@ -13,8 +13,7 @@ module mbt_tlm_demod
     input  logic              rst_ni,
     input  tlm_demod_cfg_t    cfg_i,
     input  tlm_loop_ctrl_t    ctrl_i,
-    // Low where left open, because the demodulator testbench does not drive it
-    input  logic              settled_i = 1'b0,
+    input  logic              settled_i,
     input  tlm_chain_sample_t sample_i,
     input  nco_status_t       nco_status_i,
     output nco_cmd_t          nco_cmd_o,

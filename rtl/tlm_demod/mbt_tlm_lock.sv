@@ -14,9 +14,7 @@ module mbt_tlm_lock
     input  tlm_lock_cfg_t      cfg_i,
     input  logic               run_i,
     input  logic               clear_i,
-    // Low where left open, because the carrier unit testbench drives clear_i
-    // alone with every clear of the average
-    input  logic               restart_i = 1'b0,
+    input  logic               restart_i,
     input  logic               update_i,
     input  logic signed [15:0] cos_i,
     output logic signed [15:0] metric_o,
