@@ -225,6 +225,7 @@ package mbt_tlm_pkg;
     logic                     timing_sat;      // pulse: integrator limited
     logic signed [31:0]       rate_offset;     // timing integrator, Q0.32 step units
     logic                     carrier_locked;  // lock detector with hysteresis and dwells
+    logic                     lock_confirmed;  // lock dwell passed since the last restart
     logic signed [15:0]       lock_metric;     // running mean, Q1.15
     logic                     loop_sat;        // pulse: an FLL or Costas integrator limited
     logic                     esn0_valid;      // pulse: a block ended

@@ -431,6 +431,7 @@ module mbt_tlm_regs
   logic unused_status;
   assign unused_status = ^{
     demod_status_i.timing_settled,
+    demod_status_i.lock_confirmed,
     demod_status_i.loop_freq,
     demod_status_i.loop_rate,
     chain_sample_i.data

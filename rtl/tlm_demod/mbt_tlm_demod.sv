@@ -112,6 +112,7 @@ module mbt_tlm_demod
   rate_t              loop_rate;
   logic signed [15:0] lock_metric;
   logic               carrier_locked;
+  logic               lock_confirmed;
   logic               esn0_valid;
   logic signed [15:0] esn0_db;
 
@@ -137,16 +138,17 @@ module mbt_tlm_demod
   );
 
   mbt_tlm_lock u_lock (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .cfg_i    (cfg_i.lock),
-      .run_i    (ctrl_i.run),
-      .clear_i  (ctrl_i.clear),
-      .restart_i(ctrl_i.load || ctrl_i.handover),
-      .update_i (lock_valid),
-      .cos_i    (lock_cos),
-      .metric_o (lock_metric),
-      .locked_o (carrier_locked)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i.lock),
+      .run_i      (ctrl_i.run),
+      .clear_i    (ctrl_i.clear),
+      .restart_i  (ctrl_i.load || ctrl_i.handover),
+      .update_i   (lock_valid),
+      .cos_i      (lock_cos),
+      .metric_o   (lock_metric),
+      .locked_o   (carrier_locked),
+      .confirmed_o(lock_confirmed)
   );
 
   mbt_tlm_esn0 u_esn0 (
@@ -185,6 +187,7 @@ module mbt_tlm_demod
     status_o.timing_sat     = timing_sat;
     status_o.rate_offset    = rate_offset;
     status_o.carrier_locked = carrier_locked;
+    status_o.lock_confirmed = lock_confirmed;
     status_o.lock_metric    = lock_metric;
     status_o.loop_sat       = loop_sat;
     status_o.esn0_valid     = esn0_valid;

@@ -3,8 +3,9 @@
 // The receiver's running average turns the cos(M phi) of each symbol into the
 // lock metric. Each new metric is tested once, and the state changes only
 // after a dwell of consecutive metrics on the far side of its threshold. A
-// clear restarts the average and the dwell and puts the detector out of lock,
-// while a restart keeps the state.
+// clear, a load or a handover restarts the average and takes the confirmation
+// away, but only a clear puts the detector out of lock. A lock kept through a
+// restart is confirmed again by a full lock dwell on the new average.
 module mbt_tlm_lock
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
@@ -18,7 +19,8 @@ module mbt_tlm_lock
     input  logic               update_i,
     input  logic signed [15:0] cos_i,
     output logic signed [15:0] metric_o,
-    output logic               locked_o
+    output logic               locked_o,
+    output logic               confirmed_o
 );
 
   `include "mbt_assert.svh"
@@ -48,53 +50,79 @@ module mbt_tlm_lock
 
   // Dwells
   logic [METRIC_DELAY-1:0] test_q;
-  logic [            15:0] count_q;
+  logic [            15:0] lock_count_q;
+  logic [            15:0] unlock_count_q;
   logic [            15:0] lock_dwell;
   logic [            15:0] unlock_dwell;
-  logic                    beyond;
+  logic                    lock_counting;
+  logic                    above_lock;
+  logic                    below_unlock;
+  logic                    lock_done;
+  logic                    unlock_done;
 
-  assign lock_dwell   = (cfg_i.lock_dwell == '0) ? 16'd1 : cfg_i.lock_dwell;
-  assign unlock_dwell = (cfg_i.unlock_dwell == '0) ? 16'd1 : cfg_i.unlock_dwell;
-  assign beyond = locked_o ? metric_o < $signed(cfg_i.unlock_thresh)
-                           : metric_o >= $signed(cfg_i.lock_thresh);
+  assign lock_dwell    = (cfg_i.lock_dwell == '0) ? 16'd1 : cfg_i.lock_dwell;
+  assign unlock_dwell  = (cfg_i.unlock_dwell == '0) ? 16'd1 : cfg_i.unlock_dwell;
+  assign lock_counting = !locked_o || !confirmed_o;
+  assign above_lock    = metric_o >= $signed(cfg_i.lock_thresh);
+  assign below_unlock  = metric_o < $signed(cfg_i.unlock_thresh);
+  assign lock_done     = lock_counting && above_lock && lock_count_q + 16'd1 >= lock_dwell;
+  assign unlock_done   = locked_o && below_unlock && unlock_count_q + 16'd1 >= unlock_dwell;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      test_q   <= '0;
-      count_q  <= '0;
-      locked_o <= 1'b0;
+      test_q         <= '0;
+      lock_count_q   <= '0;
+      unlock_count_q <= '0;
+      locked_o       <= 1'b0;
+      confirmed_o    <= 1'b0;
     end else if (restart) begin
       // A load or a handover keeps the state, because the sequencer would
       // read a lock dropped there as a lost lock and freeze the loops
-      test_q  <= '0;
-      count_q <= '0;
+      test_q         <= '0;
+      lock_count_q   <= '0;
+      unlock_count_q <= '0;
+      confirmed_o    <= 1'b0;
       if (clear_i) begin
         locked_o <= 1'b0;
       end
     end else begin
       test_q <= {test_q[METRIC_DELAY-2:0], update_i && run_i};
       if (test_q[METRIC_DELAY-1]) begin
-        if (!beyond) begin
-          count_q <= '0;
-        end else if (count_q + 16'd1 >= (locked_o ? unlock_dwell : lock_dwell)) begin
-          count_q  <= '0;
-          locked_o <= !locked_o;
+        if (unlock_done) begin
+          lock_count_q   <= '0;
+          unlock_count_q <= '0;
+          locked_o       <= 1'b0;
+          confirmed_o    <= 1'b0;
+        end else if (lock_done) begin
+          lock_count_q   <= '0;
+          unlock_count_q <= '0;
+          locked_o       <= 1'b1;
+          confirmed_o    <= 1'b1;
         end else begin
-          count_q <= count_q + 16'd1;
+          lock_count_q   <= (lock_counting && above_lock) ? lock_count_q + 16'd1 : '0;
+          unlock_count_q <= (locked_o && below_unlock) ? unlock_count_q + 16'd1 : '0;
         end
       end
     end
   end
 
   `MBT_ASSERT_KNOWN(locked_known_a, locked_o, clk_i, rst_ni)
+  `MBT_ASSERT_KNOWN(confirmed_known_a, confirmed_o, clk_i, rst_ni)
   `MBT_ASSERT(change_on_test_a, (locked_o != $past(locked_o)) |-> $past(test_q[METRIC_DELAY-1] || clear_i),
               clk_i, rst_ni)
+  `MBT_ASSERT(confirm_on_test_a, (confirmed_o && !$past(confirmed_o)) |-> $past(
+              test_q[METRIC_DELAY-1] && !restart), clk_i, rst_ni)
+  `MBT_ASSERT(confirmed_locked_a, confirmed_o |-> locked_o, clk_i, rst_ni)
   `MBT_ASSERT(unlock_on_clear_a, clear_i |=> !locked_o, clk_i, rst_ni)
   `MBT_ASSERT(keep_on_restart_a, restart_i && !clear_i |=> locked_o == $past(locked_o), clk_i,
               rst_ni)
-  `MBT_ASSERT(restart_empties_tests_a, restart |=> test_q == '0 && count_q == '0, clk_i, rst_ni)
+  `MBT_ASSERT(unconfirm_on_restart_a, restart |=> !confirmed_o, clk_i, rst_ni)
+  `MBT_ASSERT(restart_empties_tests_a,
+              restart |=> test_q == '0 && lock_count_q == '0 && unlock_count_q == '0, clk_i,
+              rst_ni)
   `MBT_ASSERT(update_spacing_a, (update_i && run_i) |-> test_q == '0, clk_i, rst_ni)
   `MBT_COVER(lock_c, !locked_o ##1 locked_o, clk_i, rst_ni)
   `MBT_COVER(unlock_c, locked_o ##1 !locked_o, clk_i, rst_ni)
+  `MBT_COVER(confirm_kept_lock_c, locked_o && !confirmed_o ##1 confirmed_o, clk_i, rst_ni)
 
 endmodule
