@@ -1,8 +1,9 @@
 // Telemetry sequencer. ENABLE takes it from IDLE to PULL_IN, where the timing
 // loop and the band-edge FLL pull in. A converged FLL with a settled timing
-// loop starts the Costas loop in LOCK, and the lock detector takes it to
-// TRACK. An FLL timeout moves the NCO to the next sweep step, a lost lock
-// parks the loops in HOLD, and a band-edge alarm sends it back to PULL_IN.
+// loop starts the Costas loop in LOCK, and a lock confirmed after the handover
+// takes it to TRACK. An FLL timeout moves the NCO to the next sweep step, a
+// lost lock parks the loops in HOLD, and a band-edge alarm sends it back to
+// PULL_IN.
 // Every wait is counted in clocks, so every state but IDLE and TRACK has a
 // bound that does not depend on the data path.
 module mbt_tlm_sequencer
@@ -21,6 +22,7 @@ module mbt_tlm_sequencer
 
     input logic fll_converged_i,
     input logic carrier_locked_i,
+    input logic lock_confirmed_i,
     input logic handover_done_i,
     input logic be_alarm_i,
 
@@ -130,7 +132,7 @@ module mbt_tlm_sequencer
             state_d    = TLM_PULL_IN;
             cause_d    = TLM_CAUSE_BAND_EDGE;
             transition = 1'b1;
-          end else if (carrier_locked_i && handover_done_i) begin
+          end else if (carrier_locked_i && lock_confirmed_i && handover_done_i) begin
             state_d    = TLM_TRACK;
             cause_d    = TLM_CAUSE_LOCKED;
             transition = 1'b1;
@@ -324,6 +326,8 @@ module mbt_tlm_sequencer
   `MBT_ASSERT(hold_frozen_a, ctrl_o.hold |-> !ctrl_o.fll && !ctrl_o.costas, clk_i, rst_ni)
   `MBT_ASSERT(load_enters_pull_in_a, ctrl_o.load |-> state_q == TLM_PULL_IN && $past(
               transition), clk_i, rst_ni)
+  `MBT_ASSERT(track_needs_confirmed_a, $past(state_q) == TLM_LOCK && state_q == TLM_TRACK |->
+              $past(carrier_locked_i && lock_confirmed_i), clk_i, rst_ni)
   `MBT_ASSERT(event_per_transition_a, transition |=> event_o.valid && event_o.to == state_q,
               clk_i, rst_ni)
   `MBT_ASSERT(sweep_start_on_entry_a, sweep_start_o |-> state_q == TLM_SWEEP && clocks_q == '0,

@@ -161,6 +161,7 @@ module mbt_tlm_top
       .be_clocks_i     (demod_cfg.carrier.be_clocks),
       .fll_converged_i (demod_status.fll_converged),
       .carrier_locked_i(demod_status.carrier_locked),
+      .lock_confirmed_i(demod_status.lock_confirmed),
       .handover_done_i (demod_status.handover_done),
       .be_alarm_i      (demod_status.be_alarm),
       .state_o         (state),
