@@ -515,6 +515,23 @@ def check_events(expect, events, state, marks, restarts, epoch, failures):
                 info(f"restart applied {e['cycle'] - access[-1]} clocks after its COMMIT")
 
 
+def check_lock_wait(expect, state, failures):
+    """Clocks from the LOCK entry to TRACK, on the taps, within the expected bounds."""
+    bounds = expect.get("lock_to_track_clocks")
+    if bounds is None:
+        return
+    waits = [(cycle, after_cycle - cycle) for (cycle, _, after), (after_cycle, before, target)
+             in zip(state.changes(), state.changes()[1:]) if after == "LOCK" and before == "LOCK"
+             and target == "TRACK"]
+    if not waits:
+        failures.add("no LOCK to TRACK change on the loop control")
+    for cycle, wait in waits:
+        info(f"LOCK at {cycle}, TRACK {wait} clocks later")
+        if not bounds[0] <= wait <= bounds[1]:
+            failures.add(f"TRACK {wait} clocks after the LOCK entry at {cycle}, expected "
+                         f"{bounds[0]} to {bounds[1]}")
+
+
 def check_events_on_taps(wanted, events, got, state, failures):
     """The wanted transitions on the loop-control taps, with the event packets.
 
@@ -769,6 +786,7 @@ def check_plan(expect, failures):
             events_cycles.setdefault(name, []).append(e["cycle"])
 
         check_events(expect, events, state, marks, restarts, epoch, failures)
+        check_lock_wait(expect, state, failures)
         transitions = transition_causes(expect, state, events, failures)
         check_status_reads(marks, state, transitions, release, epoch_end, failures)
         status = [p for p in packets if p["type"] == tp.STATUS]

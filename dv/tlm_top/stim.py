@@ -476,9 +476,13 @@ def lock_hold_plan(name, out):
     s.read("FLAGS", 0, lost)
     expect["events"] = [["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
                         ["LOCK", "TRACK", "LOCKED"]]
-    # The detector is in lock at the handover, so TRACK follows LOCK in the
-    # next clock and its event may find the event place still taken.
+    # The handover keeps the lock but not its confirmation, so TRACK waits for
+    # the first metric after the handover. That metric can come within a few
+    # dozen clocks of the LOCK entry, where the TRACK event may find the event
+    # place still taken.
     expect["close_events_drop"] = True
+    symbol_clocks = expect["settings"]["symbol_clocks"]
+    expect["lock_to_track_clocks"] = [2, 3 * symbol_clocks]
     finish(s).save(out / "plan.txt")
     zero_samples(out / "adc.txt", 40_000)
     write_expect(out, expect)
