@@ -403,6 +403,19 @@ freezes the loops in HOLD. The thresholds are Q1.15 two's complement and the
 unlock threshold must lie below the lock threshold. ``status.carrier_locked``
 is the state.
 
+A lock that was kept through a load or a handover has not yet been seen on the
+new average, so the detector also keeps a confirmation flag
+(``status.lock_confirmed``). It is cleared by ``ctrl.clear``, ``ctrl.load``
+and ``ctrl.handover`` and whenever the detector leaves lock. The lock count
+runs while the detector is out of lock or not confirmed, with the rule above.
+When it reaches ``max(lock_dwell, 1)``, a detector out of lock locks and is
+confirmed in the same update, and a detector in lock is confirmed. A confirmed
+detector in lock runs the unlock count alone, as before. For example, a lock
+seen in PULL_IN, where only the FLL steers, leaves the handover with
+``carrier_locked`` at 1 and ``lock_confirmed`` at 0, and the sequencer stays in
+LOCK until ``lock_dwell`` consecutive metrics of the new average have reached
+``lock_thresh``.
+
 The per-symbol phase noise sets the metric, not the loop's phase error. For
 ideal symbols the mean and the standard deviation of cos(M phi) per symbol are:
 
@@ -521,7 +534,8 @@ mbt_tlm_band_edge  cfg.filter, clear or load              on the AGC output, so 
 mbt_tlm_timing     cfg.timing, run, hold, clear           on the matched-filter output
 mbt_tlm_carrier    cfg.carrier, ctrl, symbols, be_error   drives nco_cmd_o
 mbt_tlm_lock       cfg.lock, run, clear, load, handover   on the Costas lock input, a load or a handover
-                                                          restarts the average and keeps the state
+                                                          restarts the average, keeps the state and
+                                                          clears the confirmation
 mbt_tlm_esn0       cfg.lock.esn0_block_log2, ctrl         on the symbols
 =================  =====================================  ===============================================
 
@@ -562,6 +576,8 @@ timing_flag        timing integrator past its flag level
 timing_sat         pulse, timing integrator limited
 rate_offset        timing integrator, Q0.32 step units
 carrier_locked     lock detector state
+lock_confirmed     lock confirmed by a lock dwell since the last clear, load or
+                   handover, never high out of lock
 lock_metric        running mean of cos(M phi), Q1.15
 loop_sat           pulse, nu or rho limited
 esn0_valid         pulse, one per block
@@ -601,6 +617,8 @@ Assertions
 * A second-order Costas update leaves rho at zero.
 * The lock state changes only on a metric test or a clear, and a load or a
   handover leaves it as it was.
+* The lock is confirmed only on a metric test and only while locked, and a
+  clear, a load or a handover takes the confirmation away.
 * The alarm average stays within its range, and the convergence and alarm
   averages never run together.
 * The Es/N0 logs come out on their fixed steps, and a block end never

@@ -53,7 +53,8 @@ again there.
      - 3
      - loops
      - ``run``, ``costas``, ``fll``
-     - carrier lock after the handover, at most ``LOCK_TIMEOUT`` symbols
+     - carrier lock confirmed after the handover, at most ``LOCK_TIMEOUT``
+       symbols
    * - TRACK
      - 4
      - loops
@@ -133,7 +134,7 @@ new state and the cause, and ``STATUS.CAUSE`` keeps the last cause.
      - PULL_IN
      - 10 ``BAND_EDGE``
    * - LOCK
-     - ``carrier_locked`` and ``handover_done``
+     - ``carrier_locked``, ``lock_confirmed`` and ``handover_done``
      - TRACK
      - 7 ``LOCKED``
    * - LOCK
@@ -157,11 +158,20 @@ new state and the cause, and ``STATUS.CAUSE`` keeps the last cause.
      - PULL_IN
      - 11 ``HOLD_TIMEOUT``
 
-``fll_converged``, ``carrier_locked``, ``handover_done`` and ``be_alarm`` are
-levels of the demodulator status. PULL_IN ignores ``fll_converged`` until the
-first FLL update of the visit has passed, so a level left from before a sweep
-step cannot skip the FLL. A restart applied in PULL_IN gives the event
-PULL_IN to PULL_IN.
+``fll_converged``, ``carrier_locked``, ``lock_confirmed``, ``handover_done``
+and ``be_alarm`` are levels of the demodulator status. PULL_IN ignores
+``fll_converged`` until the first FLL update of the visit has passed, so a
+level left from before a sweep step cannot skip the FLL. A restart applied in
+PULL_IN gives the event PULL_IN to PULL_IN.
+
+A handover, or a load that comes without ``clear``, restarts the lock average
+and clears ``lock_confirmed`` but keeps ``carrier_locked`` (see
+:doc:`tlm_carrier`). LOCK therefore needs the lock confirmed on the new
+average, and a lock seen in PULL_IN while only the FLL steered cannot carry
+the sequencer into TRACK before the Costas loop has pulled in. The same holds
+after a band-edge alarm.
+The assertion ``track_needs_confirmed_a`` checks that TRACK is entered from
+LOCK only with a confirmed lock.
 
 The loops get these pulses of ``tlm_loop_ctrl_t``:
 
@@ -207,9 +217,10 @@ A lock lost in TRACK enters HOLD. The loop filters are frozen there, the loops
 write nothing and the NCO runs on with the frequency and rate it had, so a
 short fade costs no re-acquisition. If the lock detector reads locked again
 within ``HOLD_TIMEOUT`` symbols, the sequencer returns to TRACK through LOCK,
-which needs ``handover_done`` and ``carrier_locked`` and checks the band-edge
-alarm once more. Otherwise PULL_IN starts again from the held frequency, and
-the sweep centre moves there (below). Note that with the Costas loop frozen
+which needs ``handover_done`` and a confirmed ``carrier_locked`` and checks
+the band-edge alarm once more. A relock in HOLD is confirmed in the same
+update. Otherwise PULL_IN starts again from the held frequency, and the sweep
+centre moves there (below). Note that with the Costas loop frozen
 the lock detector reads high again only when the held frequency and phase
 still fit the carrier, so HOLD serves short fades.
 
