@@ -88,16 +88,16 @@ module mbt_tlm_lock
     end else begin
       test_q <= {test_q[METRIC_DELAY-2:0], update_i && run_i};
       if (test_q[METRIC_DELAY-1]) begin
-        if (unlock_done) begin
-          lock_count_q   <= '0;
-          unlock_count_q <= '0;
-          locked_o       <= 1'b0;
-          confirmed_o    <= 1'b0;
-        end else if (lock_done) begin
+        if (lock_done) begin
           lock_count_q   <= '0;
           unlock_count_q <= '0;
           locked_o       <= 1'b1;
           confirmed_o    <= 1'b1;
+        end else if (unlock_done) begin
+          lock_count_q   <= '0;
+          unlock_count_q <= '0;
+          locked_o       <= 1'b0;
+          confirmed_o    <= 1'b0;
         end else begin
           lock_count_q   <= (lock_counting && above_lock) ? lock_count_q + 16'd1 : '0;
           unlock_count_q <= (locked_o && below_unlock) ? unlock_count_q + 16'd1 : '0;
