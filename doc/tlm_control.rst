@@ -170,8 +170,10 @@ and clears ``lock_confirmed`` but keeps ``carrier_locked`` (see
 average, and a lock seen in PULL_IN while only the FLL steered cannot carry
 the sequencer into TRACK before the Costas loop has pulled in. The same holds
 after a band-edge alarm.
-The assertion ``track_needs_confirmed_a`` checks that TRACK is entered from
-LOCK only with a confirmed lock.
+The detector clears the confirmation one clock after the handover pulse, so
+LOCK does not go to TRACK in the clock of the pulse. The assertions
+``track_needs_confirmed_a`` and ``no_track_on_handover_a`` check that TRACK is
+entered from LOCK only with a confirmed lock and never in that clock.
 
 The loops get these pulses of ``tlm_loop_ctrl_t``:
 

@@ -49,6 +49,7 @@ module mbt_tlm_sequencer
   tlm_cause_e cause_d, cause_q;
   tlm_owner_e owner;
   logic       transition;
+  logic       lock_confirmed;
 
   logic [CLOCK_W-1:0] clocks_q;
   logic [PRESCALE_W-1:0] symbol_phase_q;
@@ -82,6 +83,10 @@ module mbt_tlm_sequencer
   assign settle_tick = settle_phase_q + PRESCALE_W'(1) >= symbol_clocks_i;
   assign settled = settle_q >= cfg_i.timing_settle;
   assign index_last = {cfg_i.sweep_steps, 1'b0};
+
+  // The detector clears its confirmation one clock after the handover pulse,
+  // so the clock of the pulse is skipped
+  assign lock_confirmed = carrier_locked_i && lock_confirmed_i && !handover_q;
 
   // -------------------------------------------------------------------------
   // Transitions
@@ -132,7 +137,7 @@ module mbt_tlm_sequencer
             state_d    = TLM_PULL_IN;
             cause_d    = TLM_CAUSE_BAND_EDGE;
             transition = 1'b1;
-          end else if (carrier_locked_i && lock_confirmed_i && handover_done_i) begin
+          end else if (lock_confirmed && handover_done_i) begin
             state_d    = TLM_TRACK;
             cause_d    = TLM_CAUSE_LOCKED;
             transition = 1'b1;
@@ -326,6 +331,7 @@ module mbt_tlm_sequencer
   `MBT_ASSERT(hold_frozen_a, ctrl_o.hold |-> !ctrl_o.fll && !ctrl_o.costas, clk_i, rst_ni)
   `MBT_ASSERT(load_enters_pull_in_a, ctrl_o.load |-> state_q == TLM_PULL_IN && $past(
               transition), clk_i, rst_ni)
+  `MBT_ASSERT(no_track_on_handover_a, ctrl_o.handover |=> state_q != TLM_TRACK, clk_i, rst_ni)
   `MBT_ASSERT(track_needs_confirmed_a, $past(state_q) == TLM_LOCK && state_q == TLM_TRACK |->
               $past(carrier_locked_i && lock_confirmed_i), clk_i, rst_ni)
   `MBT_ASSERT(event_per_transition_a, transition |=> event_o.valid && event_o.to == state_q,
