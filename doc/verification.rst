@@ -337,6 +337,24 @@ file as written.
    * - ``reset_first_commit``, ``reset_first_enable``
      - COMMIT, a ``SHADOW_CHECK`` read, or ENABLE as the first access after
        reset, with the setup phase in the first clock after the release.
+   * - ``reset_pps_held``, ``reset_pps_held_traffic``
+     - ``pps_i`` high from before the reset until 1,500 to 4,500 clocks
+       after the release, at power-on and after a reset in mid-operation,
+       then low and one real rising edge. ``FLAGS.PPS`` stays 0,
+       ``FREE_RUNNING`` 1 and the ticks run on until the real edge, which
+       is accepted. ``TIME_SECONDS`` is read in the first clock after the
+       release.
+   * - ``commit_idle_limits``
+     - A COMMIT in IDLE that moves both tracking limits above the previous
+       ``FMAX`` (and, in a second case, below the previous ``FMIN``) with a
+       nominal inside the new ones. ``NCO_FREQ`` reads the nominal with a
+       zero rate and ``CLAMP_HIT`` stays clear.
+   * - ``agc_gain_floor``, ``agc_gain_ceiling``
+     - ``GAIN_INIT`` of -24.004, and of 52.0 and 112.0 with ``GAIN_MAX``
+       0x7FFF, with a 3,000-LSB tone. The gain loaded in SEARCH reads -24.0
+       and 23.996, no assertion fires, and the AGC output of every set
+       follows the gain application of :doc:`tracking` at that gain, with
+       ``SAT_AGC`` set where it saturates.
 
 The statistical tolerances of ``agc_headroom`` are wide, because at
 35 dB-Hz a 1 ms coherent sum holds the carrier only 5 dB above the noise.
