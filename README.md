@@ -355,7 +355,7 @@ CI
 
 Beacon receiver: verification gaps
 
-- The 1 MSPS tracking runs of 200,000,000 loop samples (`pn_1m_*_200000000` of `make test-long`) and the eight top-level tests marked `long` were not run on the release commit: each 200,000,000-sample run takes 5 to 10 hours on the shared machine, and the long top-level tests take about 174 core-minutes, more than the release run had left. The 40,000,000-sample runs at all four C/N0 levels were run and meet the bound.
+- The 1 MSPS tracking runs of 200,000,000 loop samples (`pn_1m_*_200000000` of `make test-long`) and the eight top-level tests marked `long` were not run on the release commit, nor on this landing: each 200,000,000-sample run takes 5 to 10 hours on the shared machine, and the long top-level tests take about 174 core-minutes, more than the release run had left. The 40,000,000-sample runs at all four C/N0 levels were run and meet the bound.
 - `sideband_power` plays the fault as found on one noise seed at the acquisition bench, with the bench's own signal levels (the per-bin SNRs of 80 and 70 dB-Hz at 1 MSPS, and the out-of-band carrier scaled to 0.36 at step 0), not through the ADC and the chain; its six-seed repeat was not run. `sideband_tie` builds a tie of the power keys in the model's rounding.
 - The AGC gain limits are tested at the load of `GAIN_INIT` in SEARCH (`agc_gain_floor`, `agc_gain_ceiling`). The limits on a loop update in FLL and PLL and a `GAIN_MAX` below -24.0 are checked by the AGC's assertions only.
 - `reset_pps_held_traffic` resets with no APB transfer in flight, and `pps_i` rises 20 to 200 clocks before that reset.
