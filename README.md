@@ -143,7 +143,7 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
-| Main path on the synthesized netlist | GL_MAIN_RESULT | `make gl` |
+| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock, 6,951,542 stream cycles with every check of the top bench and the model (36 checks, no error; NCO in lock within 14.3 Hz of the carrier, mean -2.2 Hz against a tolerance of 23.3 Hz), about 45 minutes of wall time | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -341,7 +341,7 @@ Beacon receiver: timing and layout
 - Smallest layout margins (`make pnr`, commit 08396b2): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 27.9 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
 - Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
-- The main-path test on the netlist runs in the simulator's compiled two-state mode at about 1,500 clocks a CPU second, so `make gl` took about 3 hours of wall time (2 hours 20 minutes of CPU) on the release commit while the layouts and the long runs shared the machine, far over the hour it was meant to stay under.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes close to an hour: on commit 08396b2 the test ran about 43 minutes beside the other runs of the machine, after the netlist, the reset check and the build.
 
 Beacon receiver: tests kept as known failures
 
