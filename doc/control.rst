@@ -379,7 +379,9 @@ steering issues one write of its own in that first clock: load mode with only
 the rate enabled and a rate of zero, so the NCO stays at the frequency it had.
 
 Every load-mode write that carries a frequency is clamped to the tracking
-limits ``FMIN`` and ``FMAX``. In the first clock the frequency of every
+limits ``FMIN`` and ``FMAX``. A frequency exactly at a limit counts as
+clamped, because the loop filters limit their own written frequency to the
+tracking limits and keep their rate. In the first clock the frequency of every
 writer is compared with both limits as two 32-bit halves, and the owner then
 picks the results of its own writer, so the compares do not wait for the
 sequencer state. The clamp is applied in the second clock. A clamped write also

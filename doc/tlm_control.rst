@@ -289,8 +289,8 @@ adds two clocks of latency, as in the receiver.
      - HOLD
      - Nothing passes
 
-A load-mode write that carries a frequency is clamped to the tracking limits
-in two stages as in the receiver, with the compares of each writer split into
+A load-mode write that carries a frequency at or beyond a tracking limit is
+clamped to it in two stages as in the receiver, with the compares of each writer split into
 32-bit halves ahead of the owner select. A clamped write also loads a zero
 rate and sets ``FLAGS.CLAMP_HIT``. As in the receiver, the NCO's own clamp
 then moves the frequency 2^37 inside the limit, where it stays with zero

@@ -1,7 +1,7 @@
 // NCO steering mux. Only the unit that owns the NCO in the current state gets
 // its writes through, and writes of every other unit are dropped. A loaded
-// frequency is clamped to the tracking limits in two stages, with the 64-bit
-// compares split into halves. Entering host ownership zeroes the rate, so the
+// frequency at or beyond a tracking limit is clamped to it in two stages, with
+// the 64-bit compares split into halves. Entering host ownership zeroes the rate, so the
 // NCO stays at the frequency it had.
 module mbt_nco_steer
   import mbt_pkg::*;
@@ -55,10 +55,10 @@ module mbt_nco_steer
   typedef struct packed {
     logic lo_upper_lt;
     logic lo_upper_eq;
-    logic lo_lower_lt;
+    logic lo_lower_le;
     logic hi_upper_gt;
     logic hi_upper_eq;
-    logic hi_lower_gt;
+    logic hi_lower_ge;
   } compare_t;
 
   // Synthesis would share one set of comparators behind the owner select,
@@ -83,7 +83,7 @@ module mbt_nco_steer
       );
       writer_compare[w].lo_upper_eq = writer_freq[w][FREQ_W-1:HALF_W]
           == limit_lo_i[FREQ_W-1:HALF_W];
-      writer_compare[w].lo_lower_lt = writer_freq[w][HALF_W-1:0] < limit_lo_i[HALF_W-1:0];
+      writer_compare[w].lo_lower_le = writer_freq[w][HALF_W-1:0] <= limit_lo_i[HALF_W-1:0];
       writer_compare[w].hi_upper_gt = $signed(
           writer_freq[w][FREQ_W-1:HALF_W]
       ) > $signed(
@@ -91,7 +91,7 @@ module mbt_nco_steer
       );
       writer_compare[w].hi_upper_eq = writer_freq[w][FREQ_W-1:HALF_W]
           == limit_hi_i[FREQ_W-1:HALF_W];
-      writer_compare[w].hi_lower_gt = writer_freq[w][HALF_W-1:0] > limit_hi_i[HALF_W-1:0];
+      writer_compare[w].hi_lower_ge = writer_freq[w][HALF_W-1:0] >= limit_hi_i[HALF_W-1:0];
     end
   end
 
@@ -109,10 +109,10 @@ module mbt_nco_steer
   freq_t    limit_hi_q;
   logic     lo_upper_lt_q;
   logic     lo_upper_eq_q;
-  logic     lo_lower_lt_q;
+  logic     lo_lower_le_q;
   logic     hi_upper_gt_q;
   logic     hi_upper_eq_q;
-  logic     hi_lower_gt_q;
+  logic     hi_lower_ge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,10 +122,10 @@ module mbt_nco_steer
       limit_hi_q    <= '0;
       lo_upper_lt_q <= 1'b0;
       lo_upper_eq_q <= 1'b0;
-      lo_lower_lt_q <= 1'b0;
+      lo_lower_le_q <= 1'b0;
       hi_upper_gt_q <= 1'b0;
       hi_upper_eq_q <= 1'b0;
-      hi_lower_gt_q <= 1'b0;
+      hi_lower_ge_q <= 1'b0;
     end else begin
       owner_prev_q  <= owner_i;
       cmd_q         <= selected;
@@ -133,20 +133,23 @@ module mbt_nco_steer
       limit_hi_q    <= limit_hi_i;
       lo_upper_lt_q <= compare.lo_upper_lt;
       lo_upper_eq_q <= compare.lo_upper_eq;
-      lo_lower_lt_q <= compare.lo_lower_lt;
+      lo_lower_le_q <= compare.lo_lower_le;
       hi_upper_gt_q <= compare.hi_upper_gt;
       hi_upper_eq_q <= compare.hi_upper_eq;
-      hi_lower_gt_q <= compare.hi_lower_gt;
+      hi_lower_ge_q <= compare.hi_lower_ge;
     end
   end
 
   // Stage 2: clamp a loaded frequency
+  // A write exactly at a limit counts as clamped. The loop filters limit
+  // their own written frequency to the tracking limits and keep their rate,
+  // and that rate must be stopped at the limit like any other.
   logic below;
   logic above;
   logic clamp;
 
-  assign below = lo_upper_lt_q || (lo_upper_eq_q && lo_lower_lt_q);
-  assign above = hi_upper_gt_q || (hi_upper_eq_q && hi_lower_gt_q);
+  assign below = lo_upper_lt_q || (lo_upper_eq_q && lo_lower_le_q);
+  assign above = hi_upper_gt_q || (hi_upper_eq_q && hi_lower_ge_q);
   assign clamp = cmd_q.valid && cmd_q.mode == NCO_LOAD && cmd_q.freq_en && (below || above);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,6 +191,10 @@ module mbt_nco_steer
               ($past(limit_hi_q))), clk_i, rst_ni)
   `MBT_ASSERT(clamped_write_stops_a, clamp |=> nco_cmd_o.rate_en && nco_cmd_o.rate == '0, clk_i,
               rst_ni)
+  `MBT_ASSERT(load_at_limit_stops_a,
+              (nco_cmd_o.valid && nco_cmd_o.mode == NCO_LOAD && nco_cmd_o.freq_en && (nco_cmd_o.freq
+              == $past(limit_lo_q) || nco_cmd_o.freq == $past(limit_hi_q))) |-> (nco_cmd_o.rate_en
+              && nco_cmd_o.rate == '0), clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(cmd_valid_known_a, nco_cmd_o.valid, clk_i, rst_ni)
 
 endmodule
