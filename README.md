@@ -12,11 +12,15 @@ The receiver was released as 1.0 and holds every unit at the top level
 `mbt_top`. This tree carries the corrections made to it since: the sideband
 search ranks lines by power, a PPS input held high across a reset no longer
 makes an edge, a COMMIT in IDLE loads the NCO within the limits it commits,
-the AGC gain stays inside the range the gain application can take, and the
-C/N0 result keeps the bandwidth constant of its own interval. The reset and
+the AGC gain stays inside the range the gain application can take, the
+C/N0 result keeps the bandwidth constant of its own interval, and a loop write
+held exactly at a tracking limit loses its rate, so the NCO never passes the
+limit. The reset and
 PPS ports of every unit are now timed in layout. The tree was synthesized,
 laid out unit by unit, proved equal to its RTL after layout and run at gate
-level again on commit 08396b2, as the measured results below say. The
+level again on commit 98a87f8, as the measured results below say. Synthesis of
+the whole design misses 600 MHz there by 12.1 ps on one path (see the known
+issues), while every unit meets the clock after layout. The
 repository also holds a second block on the same chip and clock, the
 BPSK/QPSK telemetry demodulator `mbt_tlm_top`, described in its own section
 below. The demodulator is not part of the receiver's release.
@@ -116,7 +120,7 @@ are in `doc/interface.rst`.
 ## Measured results
 
 Synthesis, layout, the equivalence checks and the gate-level run were made on
-commit 08396b2, whose receiver RTL is that of this landing. The unit-bench and
+commit 98a87f8, whose receiver RTL is that of this landing. The unit-bench and
 `make test-long` figures were measured on the RTL of release 1.0 (commit
 9d36f20) and were not measured again. The corrections since then change no
 path that those figures measure, and the benches' tests in `make test` ran
@@ -139,7 +143,7 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
 | Proofs | in the trial run, five of the six proofs pass (the adders and carry-save trees at all 32 sizes the design uses, the record FIFO, the stream transmitter, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator; the joined FIFO-and-stream proof was stopped by its time limit at depth 16 of 18 on the loaded machine (it passed to depth 18 in the previous landing's CI, see known issues) | `make formal` |
-| 600 MHz at the slow corner, whole design | worst setup slack +24.1 ps, total negative slack 0, 281,597 cells, 52,282 um2, no latch; 3 endpoints under 40 ps | `make synth` |
+| 600 MHz at the slow corner, whole design | miss: worst setup slack -12.1 ps, total -12.1 ps, on one path of the C/N0 estimator; 281,703 cells, 52,322 um2, no latch, 3 endpoints under 40 ps. The commit before the last steering change (08396b2) met with +24.1 ps | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
@@ -335,10 +339,10 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 
 Beacon receiver: timing and layout
 
-- `make synth` of commit 08396b2 meets 600 MHz with 24.1 ps to spare, but 3 register endpoints stay under the 40 ps margin, all on the drop counter of the record builder (`drop_count_q`), a path that did not change and was over 40 ps in the release run. The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
+- `make synth` of commit 98a87f8 misses 600 MHz by -12.1 ps (total -12.1 ps) on one path of the C/N0 estimator, from the registered cross product through the 29-bit add of its two-clock square (`cross_q` to `square_qq`). The path did not change since the release and had 46.9 ps on commit 08396b2, which met with +24.1 ps and differs from 98a87f8 only in the two compares of the NCO steering. A second attempt at high effort missed by -128.2 ps. Splitting that add over a third clock of the square would move `CN0_LATENCY` from 33 to 34, and it was not made in this landing. The laid-out C/N0 unit has 249.9 ps of setup slack at WC. The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
 - Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
-- Smallest layout margins (`make pnr`, commit 08396b2): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 27.9 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
+- Smallest layout margins (`make pnr`, commit 98a87f8): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 25.7 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
 - Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
 - The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes close to an hour: on commit 08396b2 the test ran about 43 minutes beside the other runs of the machine, after the netlist, the reset check and the build.
