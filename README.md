@@ -433,7 +433,7 @@ Telemetry demodulator: verification gaps
 - `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66 and M72 test the checks rather than the design.
 - The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
 - The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
-- `loads` leaves out nominal values exactly on a tracking limit, because the pages do not say whether such a host load counts as clamped.
+- `loads` leaves out nominal values exactly on a tracking limit. The control pages now say that such a load counts as clamped (zero rate and `CLAMP_HIT`), and only the receiver's `seq_ramp_limit` meets that case, through a loop write held at `FMAX`.
 - `gardner_exact` sends interpolants 8 clocks apart, closer than the timing unit does, and the detector inside the timing unit is checked only through the closed-loop tests.
 - The five equivalence proofs of the demodulator's planted faults, each with one control, add 12.9 CPU-minutes (7.0 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
 
