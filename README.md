@@ -139,15 +139,15 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 90% of lines and branches in every unit | every unit of both blocks 95.9% of lines and 96.7% of branches or more; both blocks together 99.3% of lines and 98.4% of branches | `make coverage` |
+| 90% of lines and branches in every unit | every unit of both blocks 96.3% of lines and 96.9% of branches or more; both blocks together 99.3% of lines and 98.5% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
-| Proofs | in the trial run, five of the six proofs pass (the adders and carry-save trees at all 32 sizes the design uses, the record FIFO, the stream transmitter, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator; the joined FIFO-and-stream proof was stopped by its time limit at depth 16 of 18 on the loaded machine (it passed to depth 18 in the previous landing's CI, see known issues) | `make formal` |
+| Proofs | all six proofs pass (the adders and carry-save trees at every size the design uses, the record FIFO, the stream transmitter, the joined FIFO and stream to depth 18, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator | `make formal` |
 | 600 MHz at the slow corner, whole design | miss: worst setup slack -12.1 ps, total -12.1 ps, on one path of the C/N0 estimator; 281,703 cells, 52,322 um2, no latch, 3 endpoints under 40 ps. The commit before the last steering change (08396b2) met with +24.1 ps | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
-| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock, 6,951,542 stream cycles with every check of the top bench and the model (36 checks, no error; NCO in lock within 14.3 Hz of the carrier, mean -2.2 Hz against a tolerance of 23.3 Hz), about 45 minutes of wall time | `make gl` |
+| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock, 6,951,542 stream cycles with every check of the top bench and the model (36 checks, no error; NCO in lock within 14.3 Hz of the carrier, mean -2.2 Hz against a tolerance of 23.3 Hz), about 55 minutes of wall time beside a CI run | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -345,7 +345,7 @@ Beacon receiver: timing and layout
 - Smallest layout margins (`make pnr`, commit 98a87f8): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 25.7 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
 - Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
-- The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes close to an hour: on commit 08396b2 the test ran about 43 minutes beside the other runs of the machine, after the netlist, the reset check and the build.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes about an hour: on commit 98a87f8 the test ran about 55 minutes beside a CI run, after the netlist, the reset check and the build.
 
 Beacon receiver: tests kept as known failures
 
@@ -353,7 +353,7 @@ Beacon receiver: tests kept as known failures
 
 CI
 
-- A trial of `.ci/run` on a fresh clone of this landing (commit e1c27a6, with an empty HOME) took 6,408 s while the gate-level run, the long runs and other simulations shared the 8 cores at a load of 10 to 39, so it says little about the time on an idle machine, which has not been measured. Lint, elab and the planted faults passed, and every test but one passed (239 passed, 9 known failures), with coverage meeting every unit and cover point. `seq_reacquire` ran past the 3,600 s wall-clock guard on the loaded machine and was stopped, so test and coverage failed on that count; the guard is now 5,400 s. `record_stream`, the joined FIFO-and-stream proof (326 s on an idle machine), reached depth 16 of 18 in its 1,500 s and was stopped, so formal failed; the limit is now 3,000 s. The demodulator's planted faults joined the CI list after that commit and were run on the final tree with `run_mutants.py --units` (30 of 30 pass).
+- `.ci/run` in a fresh clone of commit 98a87f8 with an empty HOME passed all six targets (253 tests passed and 9 known failures ran, coverage and all 57 cover points met, 61 planted faults, six proofs) in 45 minutes, while the gate-level run shared the 8 cores. An earlier run on bc174e9 (36.5 minutes) failed only on `seq_ramp_limit` and on two cover points that the test reaches, which led to the steering change of 98a87f8. The time on an idle machine has not been measured.
 - Before this landing, `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimated about 400 core-minutes and 58 minutes for the receiver alone.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
 
