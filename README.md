@@ -12,18 +12,17 @@ The receiver was released as 1.0 and holds every unit at the top level
 `mbt_top`. This tree carries the corrections made to it since: the sideband
 search ranks lines by power, a PPS input held high across a reset no longer
 makes an edge, a COMMIT in IDLE loads the NCO within the limits it commits,
-the AGC gain stays inside the range the gain application can take, the
-C/N0 result keeps the bandwidth constant of its own interval, and a loop write
-held exactly at a tracking limit loses its rate, so the NCO never passes the
-limit. The reset and
-PPS ports of every unit are now timed in layout. The tree was synthesized,
-laid out unit by unit, proved equal to its RTL after layout and run at gate
-level again on commit 98a87f8, as the measured results below say. Synthesis of
-the whole design misses 600 MHz there by 12.1 ps on one path (see the known
-issues), while every unit meets the clock after layout. The
-repository also holds a second block on the same chip and clock, the
-BPSK/QPSK telemetry demodulator `mbt_tlm_top`, described in its own section
-below. The demodulator is not part of the receiver's release.
+the AGC gain stays inside the range the gain application can take, the C/N0
+result keeps the bandwidth constant of its own interval, and a loop write held
+exactly at a tracking limit loses its rate, so the NCO never passes the limit.
+The reset and PPS ports of every unit are now timed in layout. The tree was
+synthesized, laid out unit by unit, proved equal to its RTL after layout and
+run at gate level again on commit 98a87f8, as the measured results below say.
+Synthesis of the whole design misses 600 MHz there by 12.1 ps on one path (see
+the known issues), while every unit meets the clock after layout. The
+repository also holds a second block on the same chip and clock, the BPSK/QPSK
+telemetry demodulator `mbt_tlm_top`, described in its own section below. The
+demodulator is not part of the receiver's release.
 
 ```
                  4 x 14 bit @ 600 MSPS
@@ -122,9 +121,12 @@ are in `doc/interface.rst`.
 Synthesis, layout, the equivalence checks and the gate-level run were made on
 commit 98a87f8, whose receiver RTL is that of this landing. The unit-bench and
 `make test-long` figures were measured on the RTL of release 1.0 (commit
-9d36f20) and were not measured again. The corrections since then change no
-path that those figures measure, and the benches' tests in `make test` ran
-again on this landing, pass and fail only. Coverage, planted faults and
+9d36f20) and were not measured again. We expect the corrections since then
+to leave them as they are, because each acts only at a setting or an event
+that those runs do not use (an AGC gain at its limits, a `BW_DB` change inside
+an interval, a sideband search, a loop write exactly at a tracking limit), but
+that is argued and not measured. The benches' tests in `make test` ran again
+on this landing, pass and fail only. Coverage, planted faults and
 proofs come from the `.ci/run` of this landing in a fresh clone.
 
 | Target | Measured | Make target |
