@@ -399,6 +399,7 @@ Beacon receiver: design
 - `mbt_acq.sv` (685 lines of logic), `mbt_holdover_tracker.sv` (631) and `mbt_cn0_est.sv` (622) are over the split point, and `mbt_agc.sv` (564) is near it.
 - The sideband power key is a Q8.8 log2 with an 8-bit mantissa, so two lines whose window powers differ by less than about 0.4% (0.02 dB) can rank as a tie, and the earlier line is then kept.
 - A rise of `pps_i` after the synchronizer has sampled it low in reset, but before the release reaches the edge detectors, counts as an edge after the release. The interface page allows it (an edge counts after a low sample, in reset or after it), but no test places a rise there.
+- The simulation-only checks of the PPS rule (both top levels and the timestamp unit) and of a COMMIT load against its own limits (both register files) are written out in each place, about 15 lines each, rather than shared in one checker.
 - The PPS synchronizer's two flops have no reset, so that they sample `pps_i` through a reset; they start unknown and are filled within the two clocks of the reset synchronizer's release, which the gate-level reset check covers with `pps_i` low from the start only.
 - The compensating FIR and halfband 1 repeat their output requantization and lane tagging (about 30 lines), and they keep their histories in registers (under the macro size, and both need more than one access per clock); they are 60% of the chain's area.
 
