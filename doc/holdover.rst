@@ -138,7 +138,7 @@ no_signal           with cn0: S <= D
 sat                 with cn0: the result was limited
 ==================  ==================================================================
 
-``CN0_LATENCY`` is 33 clocks. Loop samples must be at least 8 clocks apart
+``CN0_LATENCY`` is 34 clocks. Loop samples must be at least 8 clocks apart
 (the system gives at least 600).
 
 Holdover

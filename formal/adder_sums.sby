@@ -3,6 +3,8 @@
 # the step statements that the step task of its width proves.
 
 [tasks]
+add_w14
+add_w15
 add_w16
 add_w17
 add_w18
@@ -13,7 +15,6 @@ add_w23
 add_w24
 add_w25
 add_w27
-add_w29
 add_w43
 step_w17
 step_w20
@@ -44,6 +45,10 @@ depth 1
 smtbmc yices
 
 [script]
+add_w14: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=14
+add_w14: prep -top mbt_prefix_add_props
+add_w15: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=15
+add_w15: prep -top mbt_prefix_add_props
 add_w16: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=16
 add_w16: prep -top mbt_prefix_add_props
 add_w17: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=17
@@ -64,8 +69,6 @@ add_w25: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_pr
 add_w25: prep -top mbt_prefix_add_props
 add_w27: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=27
 add_w27: prep -top mbt_prefix_add_props
-add_w29: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=29
-add_w29: prep -top mbt_prefix_add_props
 add_w43: read_slang mbt_prefix_add.sv mbt_adder_props.sv --top mbt_prefix_add_props -G WIDTH=43
 add_w43: prep -top mbt_prefix_add_props
 step_w17: read_slang mbt_adder_props.sv --top mbt_carry_save_step_props -G WIDTH=17

@@ -30,7 +30,7 @@ module mbt_cn0_est
   localparam logic [TEN_LOG2_W-1:0] TEN_LOG10_TWO = 18'd197283;
   localparam int unsigned MIN_SPACING = 8;
   localparam int unsigned STEPS = 20;
-  localparam int unsigned CN0_LATENCY = 33;
+  localparam int unsigned CN0_LATENCY = 34;
 
   typedef logic [CN0_SUB_LOG2_W-1:0] sub_log2_t;
   typedef logic [CN0_INTERVAL_LOG2_W-1:0] interval_log2_t;
@@ -284,8 +284,8 @@ module mbt_cn0_est
   (* keep *) logic signed [SQ_W-1:0] operand_q;
   (* keep *) logic signed [SQ_W-1:0] cross_operand_q;
   logic signed [2*SQ_W-1:0] square_qq;
-  logic [1:0] square_valid_q;
-  logic [1:0] square_index_q[3];
+  logic [2:0] square_valid_q;
+  logic [1:0] square_index_q[4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,29 +307,43 @@ module mbt_cn0_est
           feeding_q <= 1'b0;
         end
       end
-      square_valid_q <= {square_valid_q[0], feeding_q};
-      square_index_q <= '{feed_q, square_index_q[0], square_index_q[1]};
+      square_valid_q <= {square_valid_q[1:0], feeding_q};
+      square_index_q <= '{feed_q, square_index_q[0], square_index_q[1], square_index_q[2]};
     end
   end
 
-  // Square in two clocks from half-width products, because one 20 x 20
+  // Square in three clocks from half-width products, because one 20 x 20
   // multiply misses the clock. With x = high * 2^10 + low and low unsigned,
-  // x^2 = {high^2, low^2} + high * low * 2^11, one prefix add. The cross
-  // product has its own copy of the operand to keep the fan-out down.
+  // x^2 = {high^2, low^2} + high * low * 2^11. The cross product has its own
+  // copy of the operand to keep the fan-out down.
+  //
+  // The 29-bit add of the cross product is split over the second and third
+  // clocks, with the carry registered between the halves. Synthesis of the
+  // whole design rebuilds the prefix adder as a ripple chain, and all 29 bits
+  // of it in one clock leave no margin.
   localparam int unsigned HALF_SQ_W = SQ_W / 2;
   localparam int unsigned CROSS_SHIFT = HALF_SQ_W + 1;
   localparam int unsigned CROSS_ADD_W = 2 * SQ_W - CROSS_SHIFT;
+  localparam int unsigned LOW_ADD_W = 15;
+  localparam int unsigned HIGH_ADD_W = CROSS_ADD_W - LOW_ADD_W;
+  localparam int unsigned LOW_SQ_W = CROSS_SHIFT + LOW_ADD_W;
 
-  logic signed [  HALF_SQ_W-1:0] operand_high;
-  logic        [  HALF_SQ_W-1:0] operand_low;
-  logic signed [  HALF_SQ_W-1:0] cross_high;
-  logic        [  HALF_SQ_W-1:0] cross_low;
-  logic        [       SQ_W-1:0] high_square_q;
-  logic        [       SQ_W-1:0] low_square_q;
-  logic signed [       SQ_W-1:0] cross_q;
-  logic        [     2*SQ_W-1:0] square_parts;
-  logic        [CROSS_ADD_W-1:0] square_upper;
-  logic                          unused_square_carry;
+  logic signed [     HALF_SQ_W-1:0] operand_high;
+  logic        [     HALF_SQ_W-1:0] operand_low;
+  logic signed [     HALF_SQ_W-1:0] cross_high;
+  logic        [     HALF_SQ_W-1:0] cross_low;
+  logic        [          SQ_W-1:0] high_square_q;
+  logic        [          SQ_W-1:0] low_square_q;
+  logic signed [          SQ_W-1:0] cross_q;
+  logic        [        2*SQ_W-1:0] square_parts;
+  logic        [     LOW_ADD_W-1:0] square_low_sum;
+  logic                             square_low_carry;
+  logic        [      LOW_SQ_W-1:0] square_low_q;
+  logic                             square_carry_q;
+  logic        [    HIGH_ADD_W-1:0] parts_high_q;
+  logic signed [SQ_W-LOW_ADD_W-1:0] cross_high_q;
+  logic        [    HIGH_ADD_W-1:0] square_high_sum;
+  logic                             unused_square_carry;
 
   assign operand_high = operand_q[SQ_W-1:HALF_SQ_W];
   assign operand_low  = operand_q[HALF_SQ_W-1:0];
@@ -337,13 +351,25 @@ module mbt_cn0_est
   assign cross_low    = cross_operand_q[HALF_SQ_W-1:0];
   assign square_parts = {high_square_q, low_square_q};
 
+  // Lower half of the add
   mbt_prefix_add #(
-      .WIDTH(CROSS_ADD_W)
-  ) u_square_add (
-      .a_i    (square_parts[2*SQ_W-1:CROSS_SHIFT]),
-      .b_i    (CROSS_ADD_W'(cross_q)),
+      .WIDTH(LOW_ADD_W)
+  ) u_square_low_add (
+      .a_i    (square_parts[LOW_SQ_W-1:CROSS_SHIFT]),
+      .b_i    (cross_q[LOW_ADD_W-1:0]),
       .carry_i(1'b0),
-      .sum_o  (square_upper),
+      .sum_o  (square_low_sum),
+      .carry_o(square_low_carry)
+  );
+
+  // Upper half, with the cross product's sign extended
+  mbt_prefix_add #(
+      .WIDTH(HIGH_ADD_W)
+  ) u_square_high_add (
+      .a_i    (parts_high_q),
+      .b_i    (HIGH_ADD_W'(cross_high_q)),
+      .carry_i(square_carry_q),
+      .sum_o  (square_high_sum),
       .carry_o(unused_square_carry)
   );
 
@@ -386,7 +412,11 @@ module mbt_cn0_est
     high_square_q   <= SQ_W'(operand_high * operand_high);
     low_square_q    <= SQ_W'(operand_low * operand_low);
     cross_q         <= $signed(cross_total);
-    square_qq       <= {square_upper, square_parts[CROSS_SHIFT-1:0]};
+    square_low_q    <= {square_low_sum, square_parts[CROSS_SHIFT-1:0]};
+    square_carry_q  <= square_low_carry;
+    parts_high_q    <= square_parts[2*SQ_W-1:LOW_SQ_W];
+    cross_high_q    <= cross_q[SQ_W-1:LOW_ADD_W];
+    square_qq       <= {square_high_sum, square_low_q};
   end
 
   // The accumulator controls are decoded a clock early and registered, as
@@ -405,14 +435,14 @@ module mbt_cn0_est
       clear_s <= 1'b0;
       clear_d <= 1'b0;
     end else begin
-      add_s   <= square_valid_q[1] && !square_index_q[1][1];
-      add_d   <= square_valid_q[1] && square_index_q[1][1];
-      clear_s <= square_valid_q[1] && first_feed_q && square_index_q[1] == 2'd0;
-      clear_d <= square_valid_q[1] && first_feed_q && square_index_q[1] == 2'd2;
+      add_s   <= square_valid_q[2] && !square_index_q[2][1];
+      add_d   <= square_valid_q[2] && square_index_q[2][1];
+      clear_s <= square_valid_q[2] && first_feed_q && square_index_q[2] == 2'd0;
+      clear_d <= square_valid_q[2] && first_feed_q && square_index_q[2] == 2'd2;
     end
   end
 
-  assign last_add = add_d && last_feed_q && square_index_q[2] == 2'd3;
+  assign last_add = add_d && last_feed_q && square_index_q[3] == 2'd3;
 
   // The accumulators take 18-bit chunks, so each chunk add is short beside
   // its 72-bit clear. A square never reaches 2^39, so the addend is
