@@ -187,6 +187,14 @@ def compare(settings, expected_results, expected_updates, results, updates, time
                           f"update {k}: {field} {got[field]}, model {want[field]}")
 
 
+def check_latency(ticks, interval_ends, results, report):
+    for k, (end, result) in enumerate(zip(interval_ends, results)):
+        latency = result["cycle"] - ticks[end]["cycle"]
+        report.expect(latency == model.CN0_LATENCY,
+                      f"C/N0 result {k} {latency} clocks after its last tick, "
+                      f"specified {model.CN0_LATENCY}")
+
+
 def check_loads(settings, samples, ticks, updates, interval_ends, loads, snapshots, report):
     rises = [n for n in range(1, len(samples)) if samples[n]["hold"] and not samples[n - 1]["hold"]]
     windows = []
@@ -491,6 +499,7 @@ def main():
     timeline = count_timeline(settings, results, seeds,
                               [update["owned"] for update in expected_updates])
     compare(settings, expected_results, expected_updates, results, updates, timeline, report)
+    check_latency(ticks, ends, results, report)
     load_info = list(check_loads(settings, samples, ticks, updates, ends, loads, snapshots,
                                  report))
     print(f"{len(results)} C/N0 results, {len(updates)} updates, {len(loads)} loads compared")

@@ -6,7 +6,7 @@ module tb_holdover_ind;
   localparam real TWO_POW_64 = 18446744073709551616.0;
   localparam real DATA_MAX = 8388607.0;
   localparam int unsigned HOLD_LATENCY = 29;
-  localparam int unsigned CN0_LATENCY = 33;
+  localparam int unsigned CN0_LATENCY = 34;
   localparam longint LOAD_LEAD = 36;
 
   typedef enum int {
@@ -211,7 +211,8 @@ module tb_holdover_ind;
         checks++;
         if (!cn0_pending) fail("C/N0 result without an interval end");
         else if (cycle - last_tick_cycle != CN0_LATENCY)
-          fail($sformatf("C/N0 result %0d clocks after the last tick", cycle - last_tick_cycle));
+          fail($sformatf("C/N0 result %0d clocks after the last tick, specified %0d",
+                         cycle - last_tick_cycle, CN0_LATENCY));
         cn0_pending = 1'b0;
         cn0_value   = cn0.cn0;
         $fdisplay(cn0_log, "%0d %0d %0d %0d %0d %0d", cycle, cn0_value, cn0.no_signal, cn0.sat,
