@@ -2757,7 +2757,8 @@ The class column gives R for restart and L for live.
      - ``LOCK_DWELL``
      - 0000
      - L
-     - Symbols above the lock threshold that declare lock
+     - Symbols above the lock threshold that declare lock, at least
+       2^(``AVG_SHIFT`` + 2) (see :doc:`tlm_carrier`)
    * -
      -
      - 31:16

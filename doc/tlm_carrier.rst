@@ -392,8 +392,11 @@ hold is seen.
 
 Each new metric is tested once. Outside lock, a lock count counts consecutive
 metrics ``>= lock_thresh`` and clears on one below. The detector locks when
-the count reaches ``max(lock_dwell, 1)``. In lock, an unlock count counts
-consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
+the count reaches the lock dwell ``D = max(lock_dwell, 2^(avg_shift+2))``,
+held at 65,535. The floor keeps a lock off an average that is still settling
+after a restart and off the slow beat of a Costas loop that is still pulling
+in (section "Lock dwell and Costas pull-in" below). In lock, an unlock count
+counts consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
 the detector unlocks when the count reaches ``max(unlock_dwell, 1)``. Both
 counts clear on every change of state and on the clears of L, and they stop at
 65,535. ``ctrl.clear`` also puts the detector out of lock, so a restart never
@@ -408,13 +411,16 @@ new average, so the detector also keeps a confirmation flag
 (``status.lock_confirmed``). It is cleared by ``ctrl.clear``, ``ctrl.load``
 and ``ctrl.handover`` and whenever the detector leaves lock. The lock count
 runs while the detector is out of lock or not confirmed, with the rule above.
-When it reaches ``max(lock_dwell, 1)``, a detector out of lock locks and is
-confirmed in the same update, and a detector in lock is confirmed. A confirmed
-detector in lock runs the unlock count alone, as before. For example, a lock
-seen in PULL_IN, where only the FLL steers, leaves the handover with
-``carrier_locked`` at 1 and ``lock_confirmed`` at 0, and the sequencer stays in
-LOCK until ``lock_dwell`` consecutive metrics of the new average have reached
-``lock_thresh``.
+When it reaches D, a detector out of lock locks and is confirmed in the same
+update, and a detector in lock is confirmed. A confirmed detector in lock runs
+the unlock count alone, as before. For example, a lock seen in PULL_IN, where
+only the FLL steers, leaves the handover with ``carrier_locked`` at 1 and
+``lock_confirmed`` at 0, and the sequencer stays in LOCK until D consecutive
+metrics of the new average have reached ``lock_thresh``. A clean lock that
+holds from the restart is confirmed D - 1 metrics after the average first
+reaches the threshold. At ``avg_shift = 4`` and a threshold of half the mean
+that is the 11th metric, so the lock is confirmed on metric 10 + D after the
+handover (74 with D = 64).
 
 The per-symbol phase noise sets the metric, not the loop's phase error. For
 ideal symbols the mean and the standard deviation of cos(M phi) per symbol are:
@@ -433,10 +439,69 @@ Noise alone gives a mean of 0 and a standard deviation of 0.71. The metric's
 standard deviation is about ``sqrt(2^-avg_shift / 2)`` times the per-symbol
 one. We put both thresholds at least four metric standard deviations above 0
 and the lock threshold four below the mean at the lowest Es/N0 of the mission,
-and use a dwell of at least ``2^(avg_shift+1)`` symbols. For example, QPSK at
+but at least a quarter of that mean. The lock dwell must be at least
+``2^(avg_shift+2)`` symbols, which the detector enforces, and at least
+``1 / (2 Bn T)`` symbols of the Costas loop, which the host must choose (see
+below). The unlock dwell needs only the first term, and the detector does
+not enforce it there. For example, QPSK at
 Eb/N0 = 4 dB (Es/N0 = 7 dB, mean about 0.43) with ``avg_shift = 8`` has a
 metric noise of 0.03, so ``lock_thresh = 0.3`` (9830) and
-``unlock_thresh = 0.15`` (4915) with dwells of 512 symbols.
+``unlock_thresh = 0.15`` (4915) with dwells of 1,024 symbols, far above the
+100 symbols that a loop of Bn T = 0.005 asks for.
+
+Lock dwell and Costas pull-in
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FLL hands the Costas loop a residual offset. From within the loop's
+lock-in range the loop locks without a cycle slip. From beyond it the loop
+slips cycles while its integrator pulls in, and every slip is a beat of
+cos(M phi): the phase passes slowly through zero error, the metric rises above
+the lock threshold, and it falls again at the next slip. The slowest beats
+come just past the lock-in range, where the phase hangs near the edge of the
+detector range before it slips. A lock confirmed on such a beat takes the
+sequencer into TRACK on a loop that slips again and loses the lock there.
+
+``dv/tlm_carrier/carrier_figures.py`` runs the second-order loop of the design
+procedure in the phase domain, with the loop delay and the detector's running
+average, from 24 start phases and offsets up to ``4 Bn T / M`` Rs, with no
+noise. The table gives the QPSK lock-in range (the largest offset from which
+no start phase within a quarter of the detector range slips) and the longest
+run of metrics at or above a threshold that ends before the last cycle slip.
+The thresholds are fractions of the mean of cos(M phi):
+
+======  =====  ============  ==============  ==============  ==============
+Bn T    tau/T  Lock-in (Rs)  avg_shift 2     avg_shift 4     avg_shift 6
+======  =====  ============  ==============  ==============  ==============
+0.005   4      0.00225       44, 34, 23      47, 32, 5       38, 0, 0
+0.005   8      0.00209       46, 35, 24      49, 33, 9       41, 0, 0
+0.005   10     0.00200       48, 37, 24      51, 34, 10      42, 0, 0
+0.01    4      0.00413       24, 18, 11      25, 11, 0       0, 0, 0
+0.01    8      0.00350       27, 20, 13      28, 14, 0       0, 0, 0
+0.01    10     0.00325       29, 22, 14      29, 16, 0       6, 0, 0
+0.0025  8      0.00114       88, 68, 46      92, 68, 39      95, 37, 0
+======  =====  ============  ==============  ==============  ==============
+
+Each run cell lists the thresholds 0.25, 0.5 and 0.75 of the mean in turn.
+
+The runs are counted in symbols and do not depend on M, because the detector
+is linear over its whole range of 1/M turn, so a BPSK loop has the same runs
+and twice the lock-in range (0.0042 Rs at Bn T = 0.005 and tau = 8 T). The
+runs grow as 1/(Bn T), to about ``0.3 / (Bn T)`` symbols at a quarter of the
+mean, and a longer average shortens them only once ``2^avg_shift`` nears the
+loop's own time constant. A dwell of ``1 / (2 Bn T)`` symbols is thus at
+least 1.7 times the longest run of the table, and a loop that is still pulling
+in cannot complete it. The floor ``2^(avg_shift+2)`` of the detector covers these runs
+by itself at ``avg_shift = 4`` for loops of Bn T = 0.005 and wider, but not
+for narrower ones, so the host must size the dwell for those.
+
+For example, take clean QPSK at 1 Msym/s with Bn T = 0.005, ``avg_shift = 4``
+and ``lock_thresh = 0x4000`` (half the mean). The lock-in range is about
+2.1 kHz, and an FLL that hands over just past it leaves a loop whose beats
+hold the metric above the threshold for up to 34 symbols. A ``lock_dwell`` of 32
+would confirm such a beat. The detector counts ``D = max(32, 2^6) = 64``
+metrics instead, which no beat reaches, and the rule asks for
+``max(2^6, 1 / (2 x 0.005)) = 100`` symbols, which also covers a threshold of
+a quarter of the mean (runs up to 51 symbols).
 
 Es/N0 estimator
 ---------------
@@ -617,7 +682,8 @@ Assertions
 * A second-order Costas update leaves rho at zero.
 * The lock state changes only on a metric test or a clear, and a load or a
   handover leaves it as it was.
-* The lock is confirmed only on a metric test and only while locked, and a
+* The lock is confirmed only on a metric test, only while locked and only
+  after at least ``2^(avg_shift+2)`` metrics at or above the threshold, and a
   clear, a load or a handover takes the confirmation away.
 * The alarm average stays within its range, and the convergence and alarm
   averages never run together.
@@ -671,7 +737,13 @@ lock_restarts   BPSK lock as in lock_dwell with a load at symbol 1,200, a     in
                 handover at 1,600 and a clear at 2,200. In lock after the     lock after the clear, relock
                 load and the handover with the metric restarted, out of
                 lock after the clear, locked at the end
+lock_beat       Clean QPSK at 0.0028 Rs, second order at Bn T = 0.005,        4 slips, the last at symbol
+                lock_thresh 0.25, lock_dwell 24, avg_shift 4, handover at     325, confirmed at 718 on 64
+                the start. The loop slips before it locks, the lock is not    metrics
+                confirmed before the last slip, and the confirming run is
+                exactly D = 64 metrics
 ==============  ============================================================  ============================
 
 The first nine rows take about 110 CPU-seconds, and the four after them add
-about 28 with the coverage counters on.
+about 28 with the coverage counters on. ``lock_beat`` takes about 2 seconds
+without them.

@@ -167,9 +167,13 @@ PULL_IN gives the event PULL_IN to PULL_IN.
 A handover, or a load that comes without ``clear``, restarts the lock average
 and clears ``lock_confirmed`` but keeps ``carrier_locked`` (see
 :doc:`tlm_carrier`). LOCK therefore needs the lock confirmed on the new
-average, and a lock seen in PULL_IN while only the FLL steered cannot carry
-the sequencer into TRACK before the Costas loop has pulled in. The same holds
-after a band-edge alarm.
+average, that is, the lock dwell of the carrier page (``LOCK_DWELL``, at
+least 2^(``AVG_SHIFT`` + 2)) of consecutive metrics at or above
+``LOCK_THRESH`` while the Costas loop steers. A lock seen in PULL_IN while only
+the FLL steered cannot carry the sequencer into TRACK, and with a dwell of at
+least 1 / (2 Bn T) symbols, as the carrier page asks, neither can the beat of
+a Costas loop that still slips cycles while it pulls in. The same holds after
+a band-edge alarm.
 The detector clears the confirmation one clock after the handover pulse, so
 LOCK does not go to TRACK in the clock of the pulse. The assertions
 ``track_needs_confirmed_a`` and ``no_track_on_handover_a`` check that TRACK is
@@ -220,9 +224,9 @@ write nothing and the NCO runs on with the frequency and rate it had, so a
 short fade costs no re-acquisition. If the lock detector reads locked again
 within ``HOLD_TIMEOUT`` symbols, the sequencer returns to TRACK through LOCK,
 which needs ``handover_done`` and a confirmed ``carrier_locked`` and checks
-the band-edge alarm once more. A relock in HOLD is confirmed in the same
-update. Otherwise PULL_IN starts again from the held frequency, and the sweep
-centre moves there (below). Note that with the Costas loop frozen
+the band-edge alarm once more. A relock in HOLD takes the same lock dwell and
+is confirmed in the same update. Otherwise PULL_IN starts again from the held
+frequency, and the sweep centre moves there (below). Note that with the Costas loop frozen
 the lock detector reads high again only when the held frequency and phase
 still fit the carrier, so HOLD serves short fades.
 

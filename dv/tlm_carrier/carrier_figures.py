@@ -99,6 +99,91 @@ def largest_bn_t(loop, q):
     return best
 
 
+COS_TABLE = np.round(32767 * np.cos(2 * np.pi * (np.arange(1024) + 0.5) / 1024)).astype(np.int64)
+
+
+def pull_in(k1, k2, tau, m, offsets, phases, symbols, shifts, thresholds):
+    """Second-order Costas loop in the phase domain, one trace per offset and start phase.
+
+    The error is linear over the whole 1/M turn, the NCO phase is delayed as in
+    the loop model, and the lock metric is the detector's running average. For
+    each shift and threshold it returns the longest run of metrics at or above
+    the threshold that a trace had reached before its last cycle slip, with
+    traces still slipping at the end counted in full.
+    """
+    offset = np.repeat(offsets, len(phases))
+    start = np.tile(phases, len(offsets))
+    count = len(offset)
+    q = int(tau)
+    g = 1.0 - (tau - q)
+    theta_at = np.zeros((q + 2, count))
+    freq_at = np.zeros((q + 2, count))
+    theta = np.zeros(count)
+    nu = np.zeros(count)
+    average = {s: np.zeros(count, dtype=np.int64) for s in shifts}
+    keys = [(s, t) for s in shifts for t in thresholds]
+    run = {key: np.zeros(count, dtype=np.int64) for key in keys}
+    pending = {key: np.zeros(count, dtype=np.int64) for key in keys}
+    longest = {key: np.zeros(count, dtype=np.int64) for key in keys}
+    slips = np.zeros(count, dtype=np.int64)
+    last = np.full(count, -1)
+    point = None
+    for k in range(symbols):
+        slot = (k - q - 1) % (q + 2)
+        phase = start + offset * k - (theta_at[slot] + g * freq_at[slot])
+        nearest = np.round(phase * m)
+        error = phase - nearest / m
+        slip = np.zeros(count, bool) if point is None else nearest != point
+        point = nearest
+        slips += slip
+        last = np.where(slip, k, last)
+        c = COS_TABLE[np.floor(m * error * 1024).astype(np.int64) & 1023]
+        for s in shifts:
+            average[s] += (c * 128 - average[s]) >> s
+            metric = average[s] >> 7
+            for t in thresholds:
+                key = (s, t)
+                longest[key] = np.where(slip, np.maximum(longest[key], pending[key]), longest[key])
+                pending[key] = np.where(slip, run[key], pending[key])
+                run[key] = np.where(metric >= t, run[key] + 1, 0)
+                pending[key] = np.maximum(pending[key], run[key])
+        nu = nu + k2 * error
+        write = nu + k1 * error
+        theta_at[k % (q + 2)] = theta
+        freq_at[k % (q + 2)] = write
+        theta = theta + write
+    beating = last > symbols * 7 // 8
+    for key in keys:
+        longest[key] = np.where(beating, np.maximum(longest[key], pending[key]), longest[key])
+    return offset, start, slips, longest
+
+
+def lock_in(offset, start, slips, m):
+    """Largest offset of the grid up to which no start phase within a quarter of the range slips."""
+    central = np.abs(start) <= 0.25 / m
+    first = offset[central & (slips > 0)].min(initial=np.inf)
+    return offset[offset < first].max(initial=0.0)
+
+
+def pull_in_table(m=4, bn_ts=(0.005, 0.01), taus=(4, 8, 10), shifts=(2, 4, 6),
+                  thresholds=(0.25, 0.5, 0.75), phases=24):
+    """Lock-in range in Rs and the longest beat runs in symbols, per Bn T and tau."""
+    levels = tuple(round(t * 32768) for t in thresholds)
+    rows = []
+    for bn_t in bn_ts:
+        for q in taus:
+            _, k, _, _ = design(2, bn_t, q)
+            top = 4.0 * bn_t / m
+            offsets = np.linspace(top / 160, top, 160)
+            starts = (np.arange(phases) + 0.5) / phases / m - 0.5 / m
+            offset, start, slips, longest = pull_in(k[0], k[1], q, m, offsets, starts,
+                                                    int(60 / bn_t), shifts, levels)
+            runs = {(s, t): int(longest[(s, v)].max()) for s in shifts
+                    for t, v in zip(thresholds, levels)}
+            rows.append((bn_t, q, lock_in(offset, start, slips, m), runs))
+    return rows
+
+
 def main():
     print("Bn T = 0.01: loop, tau/T, wn ratio, gains, peak dB")
     for loop in (2, 3, "fll"):
@@ -114,6 +199,14 @@ def main():
     for q in (0, 4, 8, 10):
         num, den = closed(*costas_open(*bounds, q, 0.0))
         print(f"  {q} {peak_db(num, den):.2f} {stable(num, den)}")
+
+    print("Costas pull-in, second order: M, Bn T, tau/T, lock-in (Rs), longest run before the last slip "
+          "(shift: thresholds 0.25 0.5 0.75)")
+    for m, bn_ts, taus in ((4, (0.005, 0.01), (4, 8, 10)), (4, (0.0025,), (8,)), (2, (0.005,), (8,))):
+        for bn_t, q, edge, runs in pull_in_table(m, bn_ts, taus):
+            cells = "  ".join(f"{s}: " + " ".join(f"{runs[(s, t)]:3d}" for t in (0.25, 0.5, 0.75))
+                              for s in (2, 4, 6))
+            print(f"  {m} {bn_t} {q:2d} {edge:.5f}  {cells}")
 
     print("M2M4 over N QPSK symbols, 400 blocks: N, Es/N0, mean error, 95th percentile")
     rng = np.random.default_rng(1)

@@ -259,13 +259,18 @@ def check_writes(trace, checker):
     print(f"writes: {len(actual)} compared with the model")
 
 
+def dwell_rule(cfg):
+    """Lock dwell of the carrier page: LOCK_DWELL, at least 2^(avg_shift+2), at most 65,535."""
+    return max(cfg["lock_dwell"], min(4 << cfg["lock_avg_shift"], 65535))
+
+
 def check_lock(trace, checker):
     cfg = trace.cfg
     qpsk = cfg.get("qpsk", 0)
     shift = cfg["lock_avg_shift"]
     lock_thresh = wrap(cfg["lock_thresh"], 16)
     unlock_thresh = wrap(cfg["unlock_thresh"], 16)
-    lock_dwell = max(cfg["lock_dwell"], 1)
+    lock_dwell = dwell_rule(cfg)
     unlock_dwell = max(cfg["unlock_dwell"], 1)
     average = 0
     locked = False
@@ -475,7 +480,7 @@ def main():
         seen = check_fll_status(trace, checker)
 
     if name in ("costas_bpsk", "costas_qpsk", "ramp_third", "lock_dwell", "zero_symbols",
-                "lock_restarts"):
+                "lock_restarts", "lock_beat"):
         errors = phase_errors(trace, len(trace.symbols) - 500)
         print(f"phase error over the last 500 symbols: RMS {rms(errors):.4f} turn")
         if rms(errors) > 0.02:
@@ -517,8 +522,8 @@ def main():
         if after_clear[1] or after_clear[2]:
             checker.fail("the detector stayed in lock or confirmed through a clear")
 
-        # Confirmation returns after exactly max(LOCK_DWELL, 1) metrics at or above LOCK_THRESH
-        dwell = max(trace.cfg["lock_dwell"], 1)
+        # Confirmation returns after exactly the lock dwell of metrics at or above LOCK_THRESH
+        dwell = dwell_rule(trace.cfg)
         for name_restart, first, last in (("load", 1200, 1600), ("handover", 1600, 2200)):
             symbol, run = confirmation_run(trace, first, last)
             print(f"confirmed again {symbol - first if symbol is not None else None} symbols after "
@@ -535,6 +540,32 @@ def main():
         # The clear unlocks outside the metric tests, so the model counts the first lock and the relock
         if transitions != 2:
             checker.fail(f"{transitions} lock state changes on metrics, expected the lock and the relock")
+    if name == "lock_beat":
+        # Cycle slips from the bench's own phase, which the detector never sees
+        order = 4 if trace.cfg.get("qpsk", 0) else 2
+        slips = []
+        turns = previous_psi = None
+        point = None
+        for entry in trace.symbols:
+            psi = entry[4]
+            turns = psi if turns is None else turns + ((psi - previous_psi + 0.5) % 1.0) - 0.5
+            previous_psi = psi
+            nearest = round(turns * order)
+            if point is not None and nearest != point:
+                slips.append(entry[0])
+            point = nearest
+        symbol, run = confirmation_run(trace, 0, len(trace.symbols))
+        dwell = dwell_rule(trace.cfg)
+        print(f"{len(slips)} cycle slips, the last at symbol {slips[-1] if slips else None}, "
+              f"confirmed at symbol {symbol} on a run of {run} metrics, lock dwell {dwell}")
+        if not slips:
+            checker.fail("the Costas loop locked without a cycle slip, so the case shows no beat")
+        if symbol is None:
+            checker.fail("the lock was never confirmed")
+        elif slips and symbol <= slips[-1]:
+            checker.fail(f"confirmed at symbol {symbol}, before the cycle slip at {slips[-1]}")
+        elif run != dwell:
+            checker.fail(f"confirmed on a run of {run} metrics, expected {dwell}")
     if name == "lock_dwell" and transitions < 3:
         checker.fail(f"{transitions} lock state changes, the noise burst should give 3")
     if name == "fll_pullin":

@@ -164,6 +164,19 @@ def test_settings(name):
                      ctrl_line(1600, costas=1, handover=1), ctrl_line(1601, costas=1),
                      ctrl_line(2200, costas=1, clear=1), ctrl_line(2201, costas=1)]
         return cfg, schedule
+    if name == "lock_beat":
+        # Clean QPSK 0.0028 Rs from a second-order loop at Bn T = 0.005, past its
+        # lock-in range: the loop slips two to five cycles before it locks, and
+        # on each slow beat the metric of a 16-symbol average stays at or above
+        # 0.25 for 32 to 37 symbols, longer than LOCK_DWELL
+        cfg = base()
+        cfg.update(costas_registers(0.005, 2))
+        cfg.update({"qpsk": 1, "symbols": 3000, "carrier_freq": offset_freq(0.0028),
+                    "carrier_phase": 0, "sigma": 0.0, "lock_thresh": round(0.25 * 32768),
+                    "unlock_thresh": round(0.125 * 32768), "lock_dwell": 24, "unlock_dwell": 32,
+                    "lock_avg_shift": 4})
+        schedule = [ctrl_line(0, costas=1, handover=1, load=1), ctrl_line(1, costas=1)]
+        return cfg, schedule
     if name == "alarm":
         cfg, schedule = costas_test(1, 3, 2500, 0.0)
         cfg.update({"be_every": 4, "be_gain": BE_GAIN, "be_sigma": 2.0**8,

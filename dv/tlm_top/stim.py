@@ -477,12 +477,12 @@ def lock_hold_plan(name, out):
     expect["events"] = [["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
                         ["LOCK", "TRACK", "LOCKED"]]
     # The handover keeps the lock but not its confirmation, so TRACK waits for
-    # the first metric after the handover. That metric can come within a few
-    # dozen clocks of the LOCK entry, where the TRACK event may find the event
-    # place still taken.
+    # the lock dwell after the handover, at least 2^(AVG_SHIFT + 2) = 4 metrics
+    # here. The first of them can come within a few dozen clocks of the LOCK
+    # entry, where the TRACK event may find the event place still taken.
     expect["close_events_drop"] = True
     symbol_clocks = expect["settings"]["symbol_clocks"]
-    expect["lock_to_track_clocks"] = [2, 3 * symbol_clocks]
+    expect["lock_to_track_clocks"] = [2, 5 * symbol_clocks]
     finish(s).save(out / "plan.txt")
     zero_samples(out / "adc.txt", 40_000)
     write_expect(out, expect)

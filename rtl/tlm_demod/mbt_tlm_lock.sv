@@ -5,7 +5,9 @@
 // after a dwell of consecutive metrics on the far side of its threshold. A
 // clear, a load or a handover restarts the average and takes the confirmation
 // away, but only a clear puts the detector out of lock. A lock kept through a
-// restart is confirmed again by a full lock dwell on the new average.
+// restart is confirmed again by a full lock dwell on the new average. The lock
+// dwell is never shorter than 2^(avg_shift+2) metrics, which covers the
+// settling of the average and the slow beat of a Costas loop still pulling in.
 module mbt_tlm_lock
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
@@ -52,6 +54,7 @@ module mbt_tlm_lock
   logic [METRIC_DELAY-1:0] test_q;
   logic [            15:0] lock_count_q;
   logic [            15:0] unlock_count_q;
+  logic [            15:0] dwell_floor;
   logic [            15:0] lock_dwell;
   logic [            15:0] unlock_dwell;
   logic                    lock_counting;
@@ -60,7 +63,9 @@ module mbt_tlm_lock
   logic                    lock_done;
   logic                    unlock_done;
 
-  assign lock_dwell    = (cfg_i.lock_dwell == '0) ? 16'd1 : cfg_i.lock_dwell;
+  // The floor 2^(avg_shift+2) is held at 65,535, where the counts stop
+  assign dwell_floor   = (cfg_i.avg_shift >= 4'd14) ? 16'hFFFF : 16'd4 << cfg_i.avg_shift;
+  assign lock_dwell    = (cfg_i.lock_dwell < dwell_floor) ? dwell_floor : cfg_i.lock_dwell;
   assign unlock_dwell  = (cfg_i.unlock_dwell == '0) ? 16'd1 : cfg_i.unlock_dwell;
   assign lock_counting = !locked_o || !confirmed_o;
   assign above_lock    = metric_o >= $signed(cfg_i.lock_thresh);
@@ -113,6 +118,8 @@ module mbt_tlm_lock
   `MBT_ASSERT(confirm_on_test_a, (confirmed_o && !$past(confirmed_o)) |-> $past(
               test_q[METRIC_DELAY-1] && !restart), clk_i, rst_ni)
   `MBT_ASSERT(confirmed_locked_a, confirmed_o |-> locked_o, clk_i, rst_ni)
+  `MBT_ASSERT(confirm_after_floor_a, (confirmed_o && !$past(confirmed_o)) |-> $past(
+              lock_count_q) + 16'd1 >= $past(dwell_floor), clk_i, rst_ni)
   `MBT_ASSERT(unlock_on_clear_a, clear_i |=> !locked_o, clk_i, rst_ni)
   `MBT_ASSERT(keep_on_restart_a, restart_i && !clear_i |=> locked_o == $past(locked_o), clk_i,
               rst_ni)

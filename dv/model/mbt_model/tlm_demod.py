@@ -47,6 +47,11 @@ def rhe(values):
     return np.round(values)
 
 
+def lock_dwell(dwell, avg_shift):
+    """Metrics at or above the lock threshold that lock or confirm: at least 2^(avg_shift+2)."""
+    return max(dwell, min(4 << avg_shift, 65535))
+
+
 def sign_extend(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -284,7 +289,7 @@ class Demod:
                 self.lock_count = min(self.lock_count + 1, 65535) if metric >= cfg["lock_thresh"] else 0
             if self.locked:
                 self.unlock_count = min(self.unlock_count + 1, 65535) if metric < cfg["unlock_thresh"] else 0
-            if not steady and self.lock_count >= max(cfg["lock_dwell"], 1):
+            if not steady and self.lock_count >= lock_dwell(cfg["lock_dwell"], cfg["lock_avg_shift"]):
                 self.locked, self.confirmed, self.lock_count, self.unlock_count = True, True, 0, 0
             elif self.locked and self.unlock_count >= max(cfg["unlock_dwell"], 1):
                 self.locked, self.confirmed, self.lock_count, self.unlock_count = False, False, 0, 0

@@ -442,7 +442,7 @@ Telemetry demodulator: verification gaps
 
 Telemetry demodulator: design
 
-- LOCK goes to TRACK only on a lock confirmed after the handover (`lock_confirmed`), but a Costas loop that has not pulled in still reaches TRACK when the fresh average stays above `LOCK_THRESH` for `LOCK_DWELL` symbols during the handover, as in `status_events`. `lock_confirmed` is not visible to the host.
+- The lock detector never confirms on fewer than 2^(`AVG_SHIFT` + 2) metrics, which keeps a Costas loop at Bn T = 0.005 or wider that still slips cycles out of TRACK at `AVG_SHIFT` 4 or more, but a narrower loop's beats can outlast that floor (68 symbols at a threshold of half the mean for Bn T = 0.0025), and COMMIT does not check the carrier page's `LOCK_DWELL` >= 1 / (2 Bn T) rule, so that rule rests on the host. The pull-in figures are from a noiseless phase-domain model of the second-order loop. `lock_confirmed` is not visible to the host.
 - The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
 - The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
 - The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
