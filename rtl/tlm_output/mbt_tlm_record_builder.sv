@@ -136,6 +136,9 @@ module mbt_tlm_record_builder
   logic         [15:0] drop_count_q;
   logic         [15:0] header_drops_q;
   logic         [15:0] drop_total_q;
+  logic                refused_q;
+  logic                admitted_q;
+  logic         [ 1:0] admitted_drops_q;
   logic                reject_q;
   logic                header_reject_q;
   logic                drop_pulse_q;
@@ -148,7 +151,7 @@ module mbt_tlm_record_builder
   logic                last_write;
   logic                event_free;
   logic                status_free;
-  logic         [ 1:0] drops_now;
+  logic         [ 1:0] place_drops;
 
   assign event_fill = event_trigger && !event_valid_q;
   assign status_fill = status_trigger && !status_valid_q;
@@ -162,15 +165,68 @@ module mbt_tlm_record_builder
   assign last_write = wr_valid_o && wr_ready_i && wr_last_o;
   assign event_free = (refused && serve_event) || (last_write && writing_event_q);
   assign status_free = (refused && !serve_event) || (last_write && !writing_event_q);
-  assign drops_now = 2'(event_trigger && event_valid_q) + 2'(status_trigger && status_valid_q) +
-      2'(refused);
+  assign place_drops = 2'(event_trigger && event_valid_q) + 2'(status_trigger && status_valid_q);
 
   // Drop counts held at their largest value
-  logic [16:0] drop_count_sum;
-  logic [16:0] drop_total_sum;
+  // The record FIFO answers the request late in the clock, after its room
+  // compare, so a refusal and an admission are registered first and reach the
+  // counts one clock later. The count and total of this clock are the
+  // registers with the previous clock's refusal or admission applied.
+  logic [15:0] count_now;
+  logic [15:0] total_now;
+  logic [15:0] count_step;
+  logic        count_step_carry;
+  logic [15:0] count_refused;
+  logic        count_refused_carry;
+  logic [15:0] total_step;
+  logic        total_step_carry;
+  logic [15:0] total_refused;
+  logic        total_refused_carry;
 
-  assign drop_count_sum = 17'(admit_ok_i ? '0 : drop_count_q) + 17'(drops_now);
-  assign drop_total_sum = 17'(drop_total_q) + 17'(drops_now);
+  mbt_prefix_add #(
+      .WIDTH(16)
+  ) u_count_now_add (
+      .a_i    (drop_count_q),
+      .b_i    ('0),
+      .carry_i(refused_q),
+      .sum_o  (count_refused),
+      .carry_o(count_refused_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(16)
+  ) u_total_now_add (
+      .a_i    (drop_total_q),
+      .b_i    ('0),
+      .carry_i(refused_q),
+      .sum_o  (total_refused),
+      .carry_o(total_refused_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(16)
+  ) u_count_add (
+      .a_i    (drop_count_q),
+      .b_i    (16'(place_drops)),
+      .carry_i(refused_q),
+      .sum_o  (count_step),
+      .carry_o(count_step_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(16)
+  ) u_total_add (
+      .a_i    (drop_total_q),
+      .b_i    (16'(place_drops)),
+      .carry_i(refused_q),
+      .sum_o  (total_step),
+      .carry_o(total_step_carry)
+  );
+
+  // A refusal and an admission never share a clock
+  assign count_now = admitted_q ? 16'(admitted_drops_q) :
+      (count_refused_carry ? CountMax : count_refused);
+  assign total_now = total_refused_carry ? CountMax : total_refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,6 +243,9 @@ module mbt_tlm_record_builder
       drop_count_q      <= '0;
       header_drops_q    <= '0;
       drop_total_q      <= '0;
+      refused_q         <= 1'b0;
+      admitted_q        <= 1'b0;
+      admitted_drops_q  <= '0;
       reject_q          <= 1'b0;
       header_reject_q   <= 1'b0;
       drop_pulse_q      <= 1'b0;
@@ -213,7 +272,7 @@ module mbt_tlm_record_builder
             lock_metric: demod_status_i.lock_metric,
             be_error: demod_status_i.be_error,
             symbol_drops: symbol_drops_i,
-            record_drops: drop_total_q,
+            record_drops: total_now,
             flags: {
               demod_status_i.be_alarm,
               demod_status_i.timing_flag,
@@ -239,7 +298,7 @@ module mbt_tlm_record_builder
         beat_q            <= '0;
         sequence_q        <= sequence_q + 1'b1;
         header_sequence_q <= sequence_q;
-        header_drops_q    <= drop_count_q;
+        header_drops_q    <= count_now;
         header_reject_q   <= reject_q;
       end else if (wr_valid_o && wr_ready_i) begin
         beat_q <= beat_q + 1'b1;
@@ -249,9 +308,16 @@ module mbt_tlm_record_builder
       end
 
       // Drops and the PPS reject flag
-      drop_count_q <= drop_count_sum[16] ? CountMax : drop_count_sum[15:0];
-      drop_total_q <= drop_total_sum[16] ? CountMax : drop_total_sum[15:0];
-      drop_pulse_q <= (drops_now != '0);
+      refused_q        <= refused;
+      admitted_q       <= admit_ok_i;
+      admitted_drops_q <= place_drops;
+      if (admitted_q) begin
+        drop_count_q <= 16'(admitted_drops_q) + 16'(place_drops);
+      end else begin
+        drop_count_q <= count_step_carry ? CountMax : count_step;
+      end
+      drop_total_q <= total_step_carry ? CountMax : total_step;
+      drop_pulse_q <= (place_drops != '0) || refused;
       reject_q     <= pps_reject_i || (reject_q && !admit_ok_i);
     end
   end
@@ -301,6 +367,7 @@ module mbt_tlm_record_builder
 
   // Checks
   `MBT_ASSERT(admit_when_idle_a, admit_ok_i |-> asking, clk_i, rst_ni)
+  `MBT_ASSERT(admitted_not_refused_a, !(admitted_q && refused_q), clk_i, rst_ni)
   `MBT_ASSERT(beat_range_a, wr_valid_o |-> beat_q < (writing_event_q ? EventBeats : StatusBeats),
               clk_i, rst_ni)
   `MBT_ASSERT(writing_slot_a, wr_valid_o |-> (writing_event_q ? event_valid_q : status_valid_q),
