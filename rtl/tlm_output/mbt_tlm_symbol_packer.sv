@@ -78,6 +78,7 @@ module mbt_tlm_symbol_packer
   logic       [     GAP_W-1:0] gap_q;
   logic       [           7:0] flags_q;
   logic       [          15:0] sequence_q;
+  logic                        admit_q;
   logic       [          15:0] packet_sequence_q;
   logic       [          15:0] drop_count_q;
   logic       [          15:0] packet_drops_q;
@@ -142,11 +143,9 @@ module mbt_tlm_symbol_packer
   logic                      active;
   logic                      admitted_now;
   tlm_mod_e                  mod_now;
-  logic     [    CountW-1:0] length_now;
   logic     [    CountW-1:0] count_now;
   logic     [          15:0] sequence_now;
   logic     [          15:0] drops_now;
-  logic     [    ADDR_W-1:0] base_now;
   logic     [          63:0] beat_now;
   logic     [           3:0] fill_now;
   logic     [DataBeatsW-1:0] data_beats_now;
@@ -156,11 +155,9 @@ module mbt_tlm_symbol_packer
   assign active = open_q || opening;
   assign admitted_now = opening ? admit : admitted_q;
   assign mod_now = opening ? modulation_i : mod_q;
-  assign length_now = opening ? length_in : length_q;
   assign count_now = (opening ? '0 : count_q) + CountW'(symbol_i);
   assign sequence_now = opening ? sequence_q : packet_sequence_q;
   assign drops_now = opening ? drop_count_q : packet_drops_q;
-  assign base_now = opening ? base_i : base_q;
   assign beat_now = opening ? '0 : beat_q;
   assign fill_now = opening ? '0 : fill_q;
   assign data_beats_now = opening ? '0 : data_beats_q;
@@ -197,7 +194,10 @@ module mbt_tlm_symbol_packer
   close_e reason;
 
   assign gap_hit = open_q && !symbol_i && (gap_q == '1);
-  assign full = symbol_i && (count_now == length_now);
+
+  // Past the open clock the full compare reads registers only
+  assign full = symbol_i &&
+      (opening ? (length_in == CountW'(1)) : (count_q + CountW'(1) == length_q));
   assign close = active &&
       (full || disabled_i || symbols_off_i || left_track_i || close_req_i || gap_hit);
 
@@ -231,9 +231,11 @@ module mbt_tlm_symbol_packer
   assign trailer_word = {TLM_PKT_SYMBOL, 10'd0, sequence_now, mod_now, count_now, 14'd0, flags_now};
 
   // Beat written while the packet stays open
+  // A beat never fills in the open clock, so the admission of that clock,
+  // which the symbol FIFO answers late, is not needed here.
   logic data_write;
 
-  assign data_write = admitted_now && beat_full && !close;
+  assign data_write = admitted_q && beat_full && !close;
 
   // Next closing write
   logic               step_write;
@@ -243,11 +245,19 @@ module mbt_tlm_symbol_packer
 
   assign step_write = (step_q != STEP_IDLE) && request_free;
 
+  // Between closes the address is that of the next data beat. A data beat is
+  // only written with no closing write left, so the step alone picks the
+  // address and data of the next write, and the late write decision only
+  // enables the request register.
   always_comb begin
     step_addr  = base_q;
     step_data  = header_q;
     step_after = STEP_IDLE;
     unique case (step_q)
+      STEP_IDLE: begin
+        step_addr = base_q + ADDR_W'(2) + ADDR_W'(data_beats_q);
+        step_data = beat_next;
+      end
       STEP_DATA: begin
         step_addr  = base_q + ADDR_W'(2) + ADDR_W'(data_beats_q);
         step_data  = beat_q;
@@ -281,6 +291,7 @@ module mbt_tlm_symbol_packer
       gap_q             <= '0;
       flags_q           <= '0;
       sequence_q        <= '0;
+      admit_q           <= 1'b0;
       packet_sequence_q <= '0;
       drop_count_q      <= '0;
       packet_drops_q    <= '0;
@@ -315,14 +326,21 @@ module mbt_tlm_symbol_packer
       end
 
       // Admission and drops
-      drop_q <= dropping;
-      if (admit) begin
-        sequence_q        <= sequence_q + 1'b1;
+      // The admission is known late, so the sequence number moves on in the
+      // next clock, and the packet's own registers are loaded at every open
+      // between closing writes. Two admissions are never in consecutive
+      // clocks, and the values of a dropped packet are never read.
+      drop_q     <= dropping;
+      admit_q    <= admit;
+      sequence_q <= sequence_q + 16'(admit_q);
+      if (opening && !closing) begin
         packet_sequence_q <= sequence_q;
         packet_drops_q    <= drop_count_q;
-        drop_count_q      <= '0;
         base_q            <= base_i;
         time_q            <= time_i;
+      end
+      if (admit) begin
+        drop_count_q <= '0;
       end else if (dropping && drop_count_q != DropMax) begin
         drop_count_q <= drop_count_q + 1'b1;
       end
@@ -330,8 +348,9 @@ module mbt_tlm_symbol_packer
         drop_total_q <= drop_total_q + 1'b1;
       end
 
-      // Beat buffer of an admitted packet
-      if (admitted_now && symbol_i) begin
+      // Beat buffer of an admitted packet, also started by a dropped packet
+      // between closing writes, where it is not read
+      if (symbol_i && (opening ? !closing : admitted_q)) begin
         if (data_write) begin
           beat_q       <= '0;
           fill_q       <= '0;
@@ -343,29 +362,25 @@ module mbt_tlm_symbol_packer
         end
       end
 
-      // Closing writes
+      // Closing writes, whose words are taken at any close while none are pending
       if (admitted_now && close) begin
-        step_q        <= (fill_next != '0) ? STEP_DATA : STEP_TRAILER;
-        close_beats_q <= close_data_beats;
-        header_q      <= header_word;
-        trailer_q     <= trailer_word;
+        step_q <= (fill_next != '0) ? STEP_DATA : STEP_TRAILER;
       end else if (step_write) begin
         step_q <= step_after;
       end
+      if (close && !closing) begin
+        close_beats_q <= close_data_beats;
+        header_q      <= header_word;
+        trailer_q     <= trailer_word;
+      end
 
       // Write request, held until granted
-      if (data_write) begin
-        wr_valid_q  <= 1'b1;
-        wr_addr_q   <= base_now + ADDR_W'(2) + ADDR_W'(data_beats_now);
-        wr_data_q   <= beat_next;
-        wr_commit_q <= 1'b0;
-        wr_beats_q  <= '0;
-      end else if (step_write) begin
+      if (data_write || step_write) begin
         wr_valid_q  <= 1'b1;
         wr_addr_q   <= step_addr;
         wr_data_q   <= step_data;
         wr_commit_q <= (step_q == STEP_HEADER);
-        wr_beats_q  <= BEATS_W'(close_beats_q) + BEATS_W'(3);
+        wr_beats_q  <= (step_q == STEP_IDLE) ? '0 : BEATS_W'(close_beats_q) + BEATS_W'(3);
       end else if (wr_ready_i) begin
         wr_valid_q <= 1'b0;
       end
@@ -392,8 +407,10 @@ module mbt_tlm_symbol_packer
       admitted_q && open_q |-> count_q == CountW'(data_beats_q) * CountW'(per_beat) + CountW'(fill_q),
       clk_i, rst_ni)
   `MBT_ASSERT(request_free_a, data_write |-> request_free && !closing, clk_i, rst_ni)
-  `MBT_ASSERT(close_after_step_a, admitted_now && close |-> step_q == STEP_IDLE, clk_i, rst_ni)
+  `MBT_ASSERT(close_after_step_a, admitted_now && close |-> !closing, clk_i, rst_ni)
   `MBT_ASSERT(admit_not_closing_a, admit |-> !closing, clk_i, rst_ni)
+  `MBT_ASSERT(admit_apart_a, admit |-> !admit_q, clk_i, rst_ni)
+  `MBT_ASSERT(data_write_idle_a, data_write |-> step_q == STEP_IDLE, clk_i, rst_ni)
   `MBT_ASSERT(write_hold_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable
                             ({wr_addr_o, wr_data_o, wr_commit_o, wr_beats_o}), clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(busy_known_a, busy_o, clk_i, rst_ni)
