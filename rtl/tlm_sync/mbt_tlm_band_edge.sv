@@ -330,7 +330,9 @@ module mbt_tlm_band_edge
   // The lower chunk takes d in the clock after the difference. The top bits
   // of d are added a clock later with the registered carry (the difference
   // words hold until the next output), and the upper chunk then takes them in
-  // two 12-bit halves, so the block sum is complete four clocks later.
+  // two 12-bit halves, so the block sum is complete four clocks later. The
+  // lower add reads a registered base that is already zero for the first d of
+  // a block, which keeps the block start off its critical add.
   localparam int unsigned TOP_W = DIFF_W - CHUNK_W;
   localparam int unsigned HALF_W = CHUNK_W / 2;
 
@@ -340,13 +342,13 @@ module mbt_tlm_band_edge
   logic [   TOP_W-1:0] diff_top;
   logic                unused_diff_top_carry;
   logic [ CHUNK_W-1:0] acc_low_q;
+  logic [ CHUNK_W-1:0] acc_base_q;
   logic [ CHUNK_W-1:0] acc_high_q;
   logic [ CHUNK_W-1:0] acc_low_next;
   logic                acc_low_carry;
   logic                acc_low_carry_q;
   logic [ CHUNK_W-1:0] diff_high_q;
   logic [         3:0] sum_stage_q;
-  logic                block_first_q;
   logic                block_last_q;
   logic                block_last_low_q;
   logic                restart_q;
@@ -379,7 +381,7 @@ module mbt_tlm_band_edge
   mbt_prefix_add #(
       .WIDTH(CHUNK_W)
   ) u_acc_low_add (
-      .a_i    (block_first_q ? '0 : acc_low_q),
+      .a_i    (acc_base_q),
       .b_i    (diff_low),
       .carry_i(1'b0),
       .sum_o  (acc_low_next),
@@ -416,7 +418,7 @@ module mbt_tlm_band_edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_stage_q        <= '0;
-      block_first_q      <= 1'b1;
+      acc_base_q         <= '0;
       block_last_q       <= 1'b0;
       block_last_low_q   <= 1'b0;
       restart_q          <= 1'b0;
@@ -429,7 +431,7 @@ module mbt_tlm_band_edge
       diff_high_q        <= '0;
     end else if (clear_i) begin
       sum_stage_q   <= '0;
-      block_first_q <= 1'b1;
+      acc_base_q    <= '0;
       block_count_q <= '0;
     end else begin
       sum_stage_q <= {sum_stage_q[2:0], diff_valid_q};
@@ -437,7 +439,7 @@ module mbt_tlm_band_edge
         acc_low_q        <= acc_low_next;
         acc_low_carry_q  <= acc_low_carry;
         diff_low_carry_q <= diff_low_carry;
-        block_first_q    <= block_count_q == block_end;
+        acc_base_q       <= (block_count_q == block_end) ? '0 : acc_low_next;
         block_last_low_q <= block_count_q == block_end;
         block_count_q    <= (block_count_q == block_end) ? '0 : block_count_q + BLOCK_W'(1);
       end
