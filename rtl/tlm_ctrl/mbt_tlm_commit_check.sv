@@ -1,9 +1,10 @@
 // Legality checks on the telemetry shadow set, two register stages. The first
-// stage does the range compares and the leading-one detections, the second
-// compares with the bounds and registers one fail bit per check. The loop
-// rules bound products of a coefficient with the symbol and band-edge clocks,
-// which we compare as sums of upper bounds of their log2 in 1/64 units, so no
-// multiplier is needed and a set above a bound is never accepted.
+// stage does the range compares, the leading-one detections and the log
+// bounds, the second compares with the bounds and registers one fail bit per
+// check. The loop rules bound products of a coefficient with the symbol and
+// band-edge clocks, which we compare as sums of upper bounds of their log2 in
+// 1/64 units, so no multiplier is needed and a set above a bound is never
+// accepted.
 module mbt_tlm_commit_check
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
@@ -66,12 +67,28 @@ module mbt_tlm_commit_check
     return position;
   endfunction
 
-  // Six bits below the leading one, plus one when any bit below them is set
-  function automatic logic [INDEX_W-1:0] log_index(logic [31:0] value, logic [LEAD_W-1:0] lead);
-    logic [30:0] aligned;
-    aligned = 31'(value << (5'd31 - lead));
-    return INDEX_W'(aligned[30:31-LOG_FRACTION_BITS]) +
-        INDEX_W'(aligned[30-LOG_FRACTION_BITS:0] != '0);
+  // Six bits below the leading one, plus one when any bit below them is set.
+  // The leading one is kept as a one-hot mask that picks its own window and
+  // sticky bit, because a shift by the encoded position misses the clock.
+  // Both OR scans take log2(32) levels.
+  function automatic logic [INDEX_W-1:0] log_index(logic [31:0] value);
+    logic [31:0] above;
+    logic [31:0] below;
+    logic [31:0] leading;
+    logic [LOG_FRACTION_BITS-1:0] fraction;
+    logic [31+LOG_FRACTION_BITS:0] padded;
+    above = value >> 1;
+    below = value;
+    for (int span = 1; span < 32; span = span * 2) begin
+      above = above | (above >> span);
+      below = below | (below << span);
+    end
+    leading = value & ~above;
+    padded = {value, {LOG_FRACTION_BITS{1'b0}}};
+    for (int k = 0; k < LOG_FRACTION_BITS; k++) begin
+      fraction[k] = |(leading & 32'(padded >> k));
+    end
+    return INDEX_W'(fraction) + INDEX_W'(|(leading & (below << (LOG_FRACTION_BITS + 1))));
   endfunction
 
   // Upper bound of 64 log2(value), 0 for a zero value
@@ -113,13 +130,12 @@ module mbt_tlm_commit_check
   logic        [            COEFS-1:0] coef_negative_q;
   logic        [            COEFS-1:0] coef_zero_q;
   logic        [           LEAD_W-1:0] coef_lead_q          [COEFS];
-  logic        [          INDEX_W-1:0] coef_index_q         [COEFS];
+  log_t                                coef_log_q           [COEFS];
   logic        [          SHIFT_W-1:0] coef_shift_q         [COEFS];
-  logic        [           LEAD_W-1:0] symbol_lead_q;
-  logic        [          INDEX_W-1:0] symbol_index_q;
-  logic        [           LEAD_W-1:0] be_lead_q;
-  logic        [          INDEX_W-1:0] be_index_q;
+  log_t                                symbol_log_q;
+  log_t                                be_log_q;
   logic        [                  7:0] target_q;
+  log_t                                band_edge_bits_q;
   logic        [           LEAD_W-1:0] coef_lead            [COEFS];
   logic        [           LEAD_W-1:0] symbol_lead;
   logic        [           LEAD_W-1:0] be_lead;
@@ -160,14 +176,13 @@ module mbt_tlm_commit_check
       coef_zero_q[TIMING_KI] <= 1'b0;
       for (int c = 0; c < COEFS; c++) begin
         coef_lead_q[c]  <= '0;
-        coef_index_q[c] <= '0;
+        coef_log_q[c]   <= log_bound('0, '0);
         coef_shift_q[c] <= '0;
       end
-      symbol_lead_q      <= '0;
-      symbol_index_q     <= '0;
-      be_lead_q          <= '0;
-      be_index_q         <= '0;
+      symbol_log_q       <= log_bound('0, '0);
+      be_log_q           <= log_bound('0, '0);
       target_q           <= '0;
+      band_edge_bits_q   <= '0;
     end else begin
       ratio_ok_q <= front_i.cic_ratio >= CIC_RATIO_W'(CIC_RATIO_MIN) &&
           front_i.cic_ratio <= CIC_RATIO_W'(CIC_RATIO_MAX);
@@ -208,14 +223,15 @@ module mbt_tlm_commit_check
         coef_negative_q[c] <= coef[c][LOOP_COEF_W-1];
         coef_zero_q[c]     <= coef[c][LOOP_COEF_W-1:SHIFT_W] == '0;
         coef_lead_q[c]     <= coef_lead[c];
-        coef_index_q[c]    <= log_index(32'(coef[c][LOOP_COEF_W-2:SHIFT_W]), coef_lead[c]);
+        coef_log_q[c]      <= log_bound(coef_lead[c],
+                                        log_index(32'(coef[c][LOOP_COEF_W-2:SHIFT_W])));
         coef_shift_q[c]    <= coef[c][SHIFT_W-1:0];
       end
-      symbol_lead_q  <= symbol_lead;
-      symbol_index_q <= log_index(32'(demod_i.carrier.symbol_clocks), symbol_lead);
-      be_lead_q      <= be_lead;
-      be_index_q     <= log_index(32'(demod_i.carrier.be_clocks), be_lead);
-      target_q       <= demod_i.agc.target[15:8];
+      symbol_log_q     <= log_bound(symbol_lead, log_index(32'(demod_i.carrier.symbol_clocks)));
+      be_log_q         <= log_bound(be_lead, log_index(32'(demod_i.carrier.be_clocks)));
+      target_q         <= demod_i.agc.target[15:8];
+      band_edge_bits_q <= (demod_i.agc.target[15:8] > 8'd8) ?
+          log_t'(demod_i.agc.target[15:8]) - log_t'(8) : '0;
     end
   end
 
@@ -226,21 +242,6 @@ module mbt_tlm_commit_check
 
   // Timing: 0 < m < 2^(s + 38 - T), T = target[15:8] + 1
   // Costas and FLL: m >= 0 and m x clocks <= 2^(E + s), b = max(target[15:8] - 8, 0)
-  log_t symbol_log;
-  log_t be_log;
-  log_t coef_log[COEFS];
-  log_t band_edge_bits;
-
-  assign symbol_log = log_bound(symbol_lead_q, symbol_index_q);
-  assign be_log = log_bound(be_lead_q, be_index_q);
-  assign band_edge_bits = (target_q > 8'd8) ? log_t'(target_q) - log_t'(8) : '0;
-
-  always_comb begin
-    for (int c = 0; c < COEFS; c++) begin
-      coef_log[c] = log_bound(coef_lead_q[c], coef_index_q[c]);
-    end
-  end
-
   function automatic log_t scaled(log_t exponent);
     return exponent <<< LOG_FRACTION_BITS;
   endfunction
@@ -252,20 +253,20 @@ module mbt_tlm_commit_check
           log_t'(coef_shift_q[c]) + log_t'(38);
     end
     coef_ok[COSTAS_C1] = !coef_negative_q[COSTAS_C1] && (coef_zero_q[COSTAS_C1] ||
-        coef_log[COSTAS_C1] + symbol_log <=
+        coef_log_q[COSTAS_C1] + symbol_log_q <=
         scaled(log_t'(19) + log_t'(coef_shift_q[COSTAS_C1])));
     coef_ok[COSTAS_C2] = !coef_negative_q[COSTAS_C2] && (coef_zero_q[COSTAS_C2] ||
-        coef_log[COSTAS_C2] + symbol_log <=
+        coef_log_q[COSTAS_C2] + symbol_log_q <=
         scaled(log_t'(13) + log_t'(coef_shift_q[COSTAS_C2])));
     coef_ok[COSTAS_C3] = !coef_negative_q[COSTAS_C3] && (coef_zero_q[COSTAS_C3] ||
-        coef_log[COSTAS_C3] + symbol_log + symbol_log <=
+        coef_log_q[COSTAS_C3] + symbol_log_q + symbol_log_q <=
         scaled(log_t'(21) + log_t'(coef_shift_q[COSTAS_C3])));
     coef_ok[FLL_C1] = !coef_negative_q[FLL_C1] && (coef_zero_q[FLL_C1] ||
-        coef_log[FLL_C1] + symbol_log <=
-        scaled(log_t'(43) - band_edge_bits + log_t'(coef_shift_q[FLL_C1])));
+        coef_log_q[FLL_C1] + symbol_log_q <=
+        scaled(log_t'(43) - band_edge_bits_q + log_t'(coef_shift_q[FLL_C1])));
     coef_ok[FLL_C2] = !coef_negative_q[FLL_C2] && (coef_zero_q[FLL_C2] ||
-        coef_log[FLL_C2] + symbol_log + be_log <=
-        scaled(log_t'(53) - band_edge_bits + log_t'(coef_shift_q[FLL_C2])));
+        coef_log_q[FLL_C2] + symbol_log_q + be_log_q <=
+        scaled(log_t'(53) - band_edge_bits_q + log_t'(coef_shift_q[FLL_C2])));
   end
 
   always_comb begin
