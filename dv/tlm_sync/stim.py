@@ -72,6 +72,7 @@ TESTS = {
     "open_loop_4sps": {"sps": 4, "closed": False, "samples": 700},
     "open_loop_8sps": {"sps": 8, "closed": False, "samples": 700},
     "open_loop_reset": {"sps": 4, "closed": False, "samples": 700, "clear": False},
+    "open_loop_clears": {"sps": 4, "closed": False, "samples": 1400, "clears": 12},
     "pullin_4sps": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21},
     "pullin_8sps": {"sps": 8, "closed": True, "symbols": 2000, "ppm": 100.0, "level": 2.0**19},
     "pullin_4sps_wide": {"sps": 4, "closed": True, "symbols": 3000, "ppm": 100.0, "level": 2.0**21,
@@ -162,6 +163,21 @@ def settings_for(test, seed):
     return settings, re, im
 
 
+def clear_points(test, settings):
+    """Samples after which a clear comes, each in the middle of a band-edge block.
+
+    A block is 4 << be_block_log2 samples from the last clear, and the gap before
+    every clear leaves the last complete block time to come out.
+    """
+    block = 4 << settings["be_block_log2"]
+    points = []
+    last = -1
+    for k in range(TESTS[test].get("clears", 0)):
+        last += block * (2 + k % 3) + block // 2 + k % 5
+        points.append(last)
+    return [n for n in points if n < settings["samples"] - block]
+
+
 GARDNER_ERRORS = 3000
 
 
@@ -226,6 +242,8 @@ def main():
     lines = [str(v) for v in mf] + [f"{r} {i}" for r, i in zip(be_re, be_im)]
     (out / "coefs.txt").write_text("\n".join(lines) + "\n")
     (out / "input.txt").write_text("\n".join(f"{r} {i}" for r, i in zip(re, im)) + "\n")
+    clears = clear_points(args.test, settings)
+    (out / "clears.txt").write_text("".join(f"{n}\n" for n in clears))
     print(f"{args.test}: {len(re)} samples, step {settings['step']}")
 
 

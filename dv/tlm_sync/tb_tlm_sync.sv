@@ -182,6 +182,7 @@ module tb_tlm_sync;
   longint mf_cycle = 0;
   longint agc_cycles[$];
   int     be_count = 0;
+  int     agc_base = 0;
   longint agc_latency = -1;
   longint mf_latency = -1;
   longint be_latency = -1;
@@ -201,8 +202,13 @@ module tb_tlm_sync;
         mf_cycle <= cycle;
       end
       if (interp.valid) timing_latency = cycle - mf_cycle;
+      if (clear) begin
+        agc_base = agc_cycles.size();
+        be_count = 0;
+      end
       if (be_error.valid) begin
-        be_latency = cycle - agc_cycles[(4 << filter_cfg.be_block_log2) * (be_count + 1) - 1];
+        be_latency = cycle - agc_cycles[agc_base + (4 << filter_cfg.be_block_log2) * (be_count + 1)
+            - 1];
         be_count++;
       end
       if (gain != gain_before && !clear) gain_latency = cycle - mf_cycle;
@@ -245,6 +251,7 @@ module tb_tlm_sync;
     longint value;
     longint re;
     longint im;
+    longint clear_after[$];
 
     file = $fopen(path("settings.txt"), "r");
     if (file == 0) $fatal(1, "no settings.txt");
@@ -305,6 +312,13 @@ module tb_tlm_sync;
     end
     repeat (3) @(posedge clk);
 
+    // Clears between samples, each after the sample named in clears.txt
+    file = $fopen(path("clears.txt"), "r");
+    if (file != 0) begin
+      while ($fscanf(file, "%d", value) == 1) clear_after.push_back(value);
+      $fclose(file);
+    end
+
     file = $fopen(path("input.txt"), "r");
     if (file == 0) $fatal(1, "no input.txt");
     for (int n = 0; n < samples; n++) begin
@@ -315,7 +329,16 @@ module tb_tlm_sync;
       chain.data.im <= 24'(im);
       @(posedge clk);
       chain.valid <= 1'b0;
-      repeat (spacing - 1) @(posedge clk);
+      if (clear_after.size() != 0 && clear_after[0] == n) begin
+        void'(clear_after.pop_front());
+        repeat (spacing / 2 - 1) @(posedge clk);
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        repeat (spacing - spacing / 2 - 1) @(posedge clk);
+      end else begin
+        repeat (spacing - 1) @(posedge clk);
+      end
     end
     $fclose(file);
     repeat (400) @(posedge clk);

@@ -428,8 +428,12 @@ module mbt_tlm_band_edge
       diff_low_carry_q   <= 1'b0;
       diff_high_q        <= '0;
     end else if (clear_i) begin
+      // A clear sets block_last_q, so that the upper chunk restarts with the
+      // first output after it instead of carrying the upper half of an
+      // aborted block sum.
       sum_stage_q   <= '0;
       block_first_q <= 1'b1;
+      block_last_q  <= 1'b1;
       block_count_q <= '0;
     end else begin
       sum_stage_q <= {sum_stage_q[2:0], diff_valid_q};

@@ -414,7 +414,6 @@ Telemetry demodulator: tests kept as known failures
 - `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
-- `status_events` (`make test-tlm_top`): passed before this landing and fails now. After ENABLE is cleared and set again, the FLL of the second PULL_IN declares convergence with the NCO 1,791 Hz below the carrier's frequency, LOCK confirms a lock on the fresh average during the handover, and TRACK is lost (`LOCK_LOST`) 45 symbols after it is entered, so the test sees one symbol packet where it waits for two. The COMMIT that sets the test up now loads the NCO three clocks later, once its limits are active, and that alone changes the run's trajectory: with the release's register file and top level on a tree that has the other fixes but not yet the lock confirmation, the run passes, and with the release's lock wiring and the new register file it fails. It is the same FLL shortfall as `restart_commit_settled` and `sweep_centre`, which the test did not meet before by chance of its trajectory.
 - `restart_commit_settled` and `sweep_centre` (`make test-long`, `tlm_top_long`): successive PULL_IN visits leave the NCO further from the carrier (-64 Hz, then -172, -270 and -1,866 Hz), and the reported NCO rate does not match the change of its frequency; the cause has not been found.
 - `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
 - `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks. The FLL leaves 0.001 to 0.03 Rs at the handover and the Costas loop at 4 dB pulls in only below about 0.01 Rs; the band-edge error is too noisy at 4 dB for an FLL that is both quiet and fast, and the Python model shows the same rate, so the plan's acquisition scheme itself falls short here.
@@ -442,7 +441,7 @@ Telemetry demodulator: verification gaps
 
 Telemetry demodulator: design
 
-- LOCK goes to TRACK only on a lock confirmed after the handover (`lock_confirmed`), but a Costas loop that has not pulled in still reaches TRACK when the fresh average stays above `LOCK_THRESH` for `LOCK_DWELL` symbols during the handover, as in `status_events`. `lock_confirmed` is not visible to the host.
+- LOCK goes to TRACK only on a lock confirmed after the handover (`lock_confirmed`), but a Costas loop that has not pulled in still reaches TRACK when the fresh average stays above `LOCK_THRESH` for `LOCK_DWELL` symbols during the handover. `lock_confirmed` is not visible to the host.
 - The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
 - The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
 - The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
