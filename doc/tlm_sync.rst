@@ -161,14 +161,16 @@ Error
 
 The error averages 2^c outputs (c = ``be_block_log2``, 0 to 15):
 
-``error = sat24(D >>> (c + 8))`` with D the exact sum of d over the block
+``error = sat24((D + 2^(c + 7)) >>> (c + 8))`` with D the exact sum of d over the block
 
 which is the block mean of ``|U|^2 - |L|^2`` divided by 2^10, so that the
-largest possible power difference (2^33) maps to full scale. A clear restarts
-the block sum, also in the middle of a block. ``error_o`` carries the error
-for one clock with ``valid``, once per block. A positive error means more
-power at the upper edge, so the carrier lies above the NCO and the NCO
-frequency must rise.
+largest possible power difference (2^33) maps to full scale, and rounded to
+the nearest integer (halves upwards). The FLL settles where the mean error is
+zero, and a plain shift would read half an LSB low on average and leave the
+FLL that much below the carrier. A clear restarts the block sum, also in the
+middle of a block. ``error_o`` carries the error for one clock with
+``valid``, once per block. A positive error means more power at the upper
+edge, so the carrier lies above the NCO and the NCO frequency must rise.
 
 Taps
 ~~~~

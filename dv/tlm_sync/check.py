@@ -57,7 +57,7 @@ def be_model(re, im, be_re, be_im, block_log2):
     size = 1 << block_log2
     for start in range(0, len(d) - size + 1, size):
         total = sum(d[start:start + size])
-        errors.append(sat(total >> (block_log2 + 8), 24)[0])
+        errors.append(sat((total + (1 << (block_log2 + 7))) >> (block_log2 + 8), 24)[0])
     return errors
 
 

@@ -460,31 +460,58 @@ module mbt_tlm_band_edge
     end
   end
 
-  // Error: D >>> (c + 8), limited to 24 bits
+  // Error: D >>> (c + 8) rounded to nearest, limited to 24 bits
+  // The bit below the shift is the rounding carry. It is added to the shifted
+  // sum in the output clock, so the shift clock keeps its depth.
   localparam logic signed [23:0] ERROR_MAX = 24'sh7fffff;
   localparam logic signed [23:0] ERROR_MIN = -24'sh800000;
 
   logic signed [ACC_W-1:0] acc_total;
   logic signed [ACC_W-1:0] shifted_q;
+  logic                    round_q;
   logic                    shift_valid_q;
   logic                    in_range;
+  logic        [     23:0] rounded;
+  logic                    rounded_over;
+  logic                    unused_round_carry;
 
   assign acc_total = {acc_high_q, acc_low_q};
   assign in_range  = (&shifted_q[ACC_W-1:23]) || !(|shifted_q[ACC_W-1:23]);
+
+  mbt_prefix_add #(
+      .WIDTH(24)
+  ) u_round_add (
+      .a_i    (shifted_q[23:0]),
+      .b_i    ('0),
+      .carry_i(round_q),
+      .sum_o  (rounded),
+      .carry_o(unused_round_carry)
+  );
+
+  // Only the largest value in range overflows when rounded up
+  assign rounded_over = rounded[23] && !shifted_q[23];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_valid_q <= 1'b0;
       shifted_q     <= '0;
+      round_q       <= 1'b0;
       error_o       <= '0;
     end else begin
       shift_valid_q <= sum_stage_q[3] && block_last_q && !clear_i;
       if (sum_stage_q[3] && block_last_q) begin
         shifted_q <= acc_total >>> (6'(cfg_i.be_block_log2) + 6'd8);
+        round_q   <= acc_total[6'(cfg_i.be_block_log2)+6'd7];
       end
       error_o.valid <= shift_valid_q && !clear_i;
       if (shift_valid_q) begin
-        error_o.error <= in_range ? shifted_q[23:0] : (shifted_q[ACC_W-1] ? ERROR_MIN : ERROR_MAX);
+        if (!in_range) begin
+          error_o.error <= shifted_q[ACC_W-1] ? ERROR_MIN : ERROR_MAX;
+        end else if (rounded_over) begin
+          error_o.error <= ERROR_MAX;
+        end else begin
+          error_o.error <= rounded;
+        end
       end
     end
   end

@@ -189,7 +189,8 @@ class Demod:
             self.be_sum += int(a_im * b_re - a_re * b_im)
             self.be_outputs += 1
             if self.be_outputs == 1 << cfg["be_block_log2"]:
-                error = clamp(self.be_sum >> (cfg["be_block_log2"] + 8), INT24_MIN, INT24_MAX)
+                shift = cfg["be_block_log2"] + 8
+                error = clamp((self.be_sum + (1 << shift >> 1)) >> shift, INT24_MIN, INT24_MAX)
                 self.be_sum = 0
                 self.be_outputs = 0
                 events.append(("be_error", error))

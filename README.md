@@ -414,7 +414,6 @@ Telemetry demodulator: tests kept as known failures
 - `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
-- `restart_commit_settled` and `sweep_centre` (`make test-long`, `tlm_top_long`): successive PULL_IN visits leave the NCO further from the carrier (-64 Hz, then -172, -270 and -1,866 Hz), and the reported NCO rate does not match the change of its frequency; the cause has not been found.
 - `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
 - `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks. The FLL leaves 0.001 to 0.03 Rs at the handover and the Costas loop at 4 dB pulls in only below about 0.01 Rs; the band-edge error is too noisy at 4 dB for an FLL that is both quiet and fast, and the Python model shows the same rate, so the plan's acquisition scheme itself falls short here.
 - `acq_between_steps` (`make test-long`, `tlm_demod_long`): with a carrier exactly between two sweep steps the FLL pulls it in by itself, but the Costas loop then does not lock at 4 dB within 20,000 symbols, the same shortfall as `acq_20_runs`, so the review finding on the sweep step is not closed at the demodulator bench.
