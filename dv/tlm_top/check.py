@@ -889,6 +889,81 @@ def check_run(expect, admitted, built, last, packets, status, state, marks, rest
                     failures.add(f"PULL_IN left the NCO {miss:+.1f} Hz from the carrier at {cycle}")
     if expect.get("pps_reject"):
         check_pps_reject(packets, marks, failures)
+    if expect.get("track_entry_report"):
+        report_entries(expect, state, status, marks)
+    if "track_hold_symbols" in expect:
+        check_track_hold(expect, state, cycles, end, failures)
+    if "fll_rest" in expect:
+        check_fll_rest(expect, status, marks, failures)
+
+
+def carrier_offset_hz(expect, word):
+    return word * ti.F_CLOCK / 2.0**64 - expect["carriers"][str(expect["channel"])]["freq_hz"]
+
+
+def report_entries(expect, state, status, marks):
+    """Loop and NCO frequency at every LOCK and TRACK entry, and the NCO in each TRACK."""
+    for (cycle, before, after), freqs in zip(state.changes(), state.freqs):
+        if after in ("LOCK", "TRACK", "HOLD") and len(freqs) == 2:
+            loop, nco = (carrier_offset_hz(expect, f) for f in freqs)
+            info(f"{before} -> {after} at {cycle}: loop frequency {loop:+.1f} Hz, NCO {nco:+.1f} Hz "
+                 f"from the carrier")
+    entries = [c for c, _, to in state.changes() if to == "TRACK"]
+    for n, entry in enumerate(entries):
+        leave = next((c for c, before, _ in state.changes() if before == "TRACK" and c > entry), None)
+        inside = [carrier_offset_hz(expect, p["nco_freq"]) for p in status if p["trigger"] is not None
+                  and p["trigger"] > entry and (leave is None or p["trigger"] < leave)]
+        if inside:
+            info(f"TRACK from {entry}: {len(inside)} status packets, NCO from the carrier mean "
+                 f"{np.mean(inside):+.1f} Hz, worst {max(inside, key=abs):+.1f} Hz")
+
+
+def check_track_hold(expect, state, cycles, end, failures):
+    """The last TRACK lasts to the end and holds at least the wanted number of symbols."""
+    changes = state.changes()
+    if not changes or changes[-1][2] != "TRACK":
+        failures.add(f"the run ends in {state.at(end)}, not in TRACK")
+        return
+    entry = changes[-1][0]
+    held = int(np.sum((cycles > entry) & (cycles < end)))
+    info(f"last TRACK from {entry}: {held} symbols to the end of the run")
+    if held < expect["track_hold_symbols"]:
+        failures.add(f"last TRACK holds {held} symbols, expected at least "
+                     f"{expect['track_hold_symbols']}")
+
+
+def check_fll_rest(expect, status, marks, failures):
+    """Mean NCO offset from the carrier over the window, from the status packets,
+    with the FLL steering alone in PULL_IN."""
+    rest = expect["fll_rest"]
+    starts = [c for c, text in marks["mark"] if text == "window"]
+    if not starts:
+        failures.add("no window mark in the plan")
+        return
+    inside = [p for p in status if p["trigger"] is not None and p["trigger"] >= starts[0]]
+    off = [p for p in inside if p["state"] != regs.STATE["PULL_IN"]]
+    if off:
+        failures.add(f"{len(off)} status packets of the window outside PULL_IN")
+    values = np.array([carrier_offset_hz(expect, p["nco_freq"]) for p in inside])
+    if len(values) < 16:
+        failures.add(f"{len(values)} status packets in the window, expected many more")
+        return
+    mean, spread = float(np.mean(values)), float(np.std(values))
+    half = len(values) // 2
+
+    # The FLL frequency decorrelates over about 1 / g1 updates, so the window
+    # holds g1 x window independent looks at it.
+    looks = max(1.0, rest["g1"] * rest["window_updates"] / 2.0)
+    error = spread / np.sqrt(looks)
+    info(f"FLL rest point: {len(values)} status packets, NCO from the carrier mean {mean:+.1f} Hz "
+         f"(halves {np.mean(values[:half]):+.1f}, {np.mean(values[half:]):+.1f}), spread "
+         f"{spread:.1f} Hz, standard error of the mean {error:.1f} Hz; K_be {rest['k_be']:.0f} LSB "
+         f"per Rs, so 1 LSB of error bias is {1e6 / rest['k_be']:.0f} Hz")
+    if 3.0 * error > rest["bound_hz"] / 2.0:
+        failures.add(f"the window mean is too noisy ({error:.1f} Hz) to resolve a bias against "
+                     f"the bound of {rest['bound_hz']:.1f} Hz")
+    if abs(mean) > rest["bound_hz"]:
+        failures.add(f"mean NCO offset {mean:+.1f} Hz from the carrier, bound {rest['bound_hz']:.1f} Hz")
 
 
 def check_pps_reject(packets, marks, failures):

@@ -927,6 +927,219 @@ def plan_test(name, seed, out):
     write_expect(out, run.expect)
     return True
 
+# ---------------------------------------------------------------------------
+# re-acquisition after ENABLE and the FLL rest point
+# ---------------------------------------------------------------------------
+
+NOMINAL_WORD = 0xECCCCCCCCCCCCD00  # -45 MHz
+REACQUIRE_CHANNEL = 1
+REACQUIRE_PEAK = 3000.0
+REACQUIRE_PACKETS = 2
+HOLD_PACKETS = 8  # 2,048 symbols of TRACK after the second acquisition
+FLL_BIAS_BOUND_HZ = 25.0  # 0.11 LSB of band-edge error at K_be = 4,507 LSB per Rs
+FLL_SETTLE_TIMES = 3  # FLL time constants before and in the measurement window
+
+# Words of the link as the host writes them
+HOST_WORDS = {
+    "CAR_FLL_C1": 0x61A80009, "CAR_FLL_C2": 0, "CAR_COSTAS_C1": 0x5CE44650,
+    "CAR_COSTAS_C2": 0x4F87CC57, "CAR_LOOP": 0x00230030, "CAR_CONV": 0x00100002,
+    "CAR_BE_BLOCK": 0, "CAR_BE_CLOCKS": 400, "SEQ_PULL_IN": 0x03E82000,
+    "SEQ_TIMEOUT": 0x04002000, "LOCK_THRESH": 0x20004000, "LOCK_DWELL": 0x00200020,
+    "LOCK_AVG": 0x00000004, "AGC_TARGET": 0x00261A00, "AGC_GAIN_CFG": 0x10000000,
+    "TIM_INT_LIMIT": 357_914, "TIM_INT_FLAG": 286_331, "TIM_PROP_LIMIT": 2_863_311,
+    "SEQ_NOMINAL_LO": NOMINAL_WORD & FULL, "SEQ_NOMINAL_HI": NOMINAL_WORD >> 32,
+}
+
+
+def host_fields(modulation):
+    """The host words as fields, with the taps of roll-off 0.35 at 6 samples a symbol."""
+    words = dict(HOST_WORDS)
+    fields = {}
+    for r in regs.REGISTERS:
+        if r.name in words:
+            for f in r.fields:
+                fields[f.name] = (words[r.name] & f.mask) >> f.lsb
+    mf = td.mf_taps(0.35, 6.0)
+    be_re, be_im = td.be_taps(0.35, 6.0)
+    for k in range(regs.TAPS):
+        fields[f"MF_COEF{k}"] = mf[k] & 0x3FFFF
+        fields[f"BE_RE{k}"] = be_re[k] & 0x3FFFF
+        fields[f"BE_IM{k}"] = be_im[k] & 0x3FFFF
+    fields.update(CHANNEL=REACQUIRE_CHANNEL, MODULATION=modulation, SOFT_SHIFT=7)
+    return fields
+
+
+def nominal_hz():
+    return regs.signed(NOMINAL_WORD, 64) / 2.0**64 * F_CLOCK
+
+
+def acquire_bound(words):
+    """Clocks from the ENABLE access to TRACK by the sequencer's bounds: the IDLE
+    settle, a PULL_IN that converges by its last FLL update and a LOCK that
+    locks by its last symbol."""
+    be_clocks = regs.get(words, "BE_CLOCKS")
+    symbol_clocks = regs.get(words, "SYMBOL_CLOCKS")
+    pull_in = (regs.get(words, "FLL_TIMEOUT") + 1) * be_clocks + 1
+    lock = (regs.get(words, "LOCK_TIMEOUT") + 1) * symbol_clocks + 1
+    return 2 + 16 + 1 + pull_in + lock
+
+
+def fll_time_constant(words):
+    """Clocks of 1 / g1 for the FLL alone, g1 = fll_c1 K_be N_s / 2^48 from the carrier page,
+    with K_be = dS/d(df/Rs) P_in / 2^10 at the AGC target and 6 samples a symbol."""
+    link = tc.Link(ratio=50, esn0_db=100.0)
+    k_be = td.band_edge_slope(0.35, 6.0) * tc.agc_signal_power(link) / 2.0**10
+    g1 = td.decode(regs.get(words, "FLL_C1")) * k_be * regs.get(words, "SYMBOL_CLOCKS") / 2.0**48
+    return regs.get(words, "BE_CLOCKS") / g1, k_be, g1
+
+
+def write_carrier(path, carrier, channel, count, rng, peak, chunk=1 << 20):
+    """The wanted carrier alone on one channel, written a chunk at a time, scaled so
+    that the first chunk peaks at `peak` LSBs. Draws the bits as ti.modulated does."""
+    needed = int(np.ceil(carrier.timing + count * carrier.step)) + 2
+    frames = -(-needed // 256)
+    carrier.bits = ts.frame_bits(carrier.modulation, 256, frames, rng)[:needed]
+    carrier.symbols = ts.map_symbols(carrier.bits, carrier.modulation)
+    lead = ts.PULSE_SPAN + 1
+    lead_bits = rng.integers(0, 2, size=(lead, ts.BITS[carrier.modulation]), dtype=np.int8)
+    every = np.concatenate((ts.map_symbols(lead_bits, carrier.modulation), carrier.symbols))
+    step = ti.BASEBAND_STEP
+    scale = None
+    with open(path, "wb") as handle:
+        for first in range(0, count, chunk):
+            last = min(count, first + chunk)
+            n = np.arange(first, last)
+            grid = np.arange(first, last + step, step)
+            coarse = ts.shape(every, lead + carrier.symbol_time(grid), carrier.alpha)
+            real = np.interp(n, grid, coarse.real)
+            imag = np.interp(n, grid, coarse.imag)
+            turns = (carrier.freq_hz / F_CLOCK) * n.astype(float)
+            angle = 2.0 * np.pi * (turns - np.floor(turns)) + carrier.phase
+            wave = real * np.cos(angle) - imag * np.sin(angle)
+            if scale is None:
+                scale = peak / np.max(np.abs(wave))
+                carrier.amplitude = float(scale)
+            columns = np.zeros((len(n), ti.CHANNELS))
+            columns[:, channel] = scale * wave
+            ti.write_adc(handle, ti.to_words(columns))
+
+
+def carrier_expect(carrier):
+    return {"modulation": carrier.modulation, "timing": carrier.timing, "step": carrier.step,
+            "freq_hz": carrier.freq_hz, "rate_hz_s": 0.0, "esn0_db": None, "fades": [],
+            "symbol_clocks": carrier.symbol_clocks, "amplitude": carrier.amplitude}
+
+
+def reacquire_case(name, seed):
+    """Modulation and carrier offset from the nominal of a re-acquisition run."""
+    if name == "reenable_qpsk":
+        return QPSK, -541.0
+    rng = np.random.default_rng(seed + 7919)
+    modulation = int(rng.integers(0, 2))
+    offset = float(rng.uniform(300.0, 1500.0)) * (1 if rng.integers(0, 2) else -1)
+    return modulation, offset
+
+
+def reacquire_test(name, seed, out):
+    """ENABLE, TRACK and packets, ENABLE cleared in TRACK and set again after 3,000
+    clocks in IDLE, and the second TRACK held for HOLD_PACKETS full packets."""
+    rng = np.random.default_rng(seed)
+    modulation, offset = reacquire_case(name, seed)
+    fields = host_fields(modulation)
+    fields.update(STATUS_INTERVAL=64)
+    s, words = setup_script(fields)
+    for register, word in HOST_WORDS.items():
+        if words[register] != word:
+            raise SystemExit(f"{register} is {words[register]:08x}, the host wrote {word:08x}")
+    bound = acquire_bound(words)
+    size = regs.get(words, "PACKET_SYMBOLS")
+    symbol_clocks = regs.get(words, "SYMBOL_CLOCKS")
+
+    s.write("CONTROL", 1)
+    s.mark("enable")
+    s.event("TRACK", bound)
+    s.packets(SYMBOL, REACQUIRE_PACKETS, REACQUIRE_PACKETS * size * 700 + 20_000)
+    s.mark("action")
+    s.write("CONTROL", 0)
+    s.wait(3000)
+    s.read("STATUS", regs.STATE["IDLE"], 0x7)
+    s.write("CONTROL", 1)
+    s.mark("reenable")
+    s.event("TRACK", bound)
+    s.packets(SYMBOL, HOLD_PACKETS, HOLD_PACKETS * size * 700 + 20_000)
+    lost = 1 << regs.FLAG_BITS["LOCK_LOST"]
+    s.read("FLAGS", 0, lost)
+    s.read("STATUS", regs.STATE["TRACK"], 0x7)
+    finish(s).save(out / "plan.txt")
+
+    clocks = (40_000 + 2 * bound + (REACQUIRE_PACKETS + HOLD_PACKETS) * size * 700 + 40_000
+              + 3000 + 20_000)
+    carrier = ti.Carrier(modulation=modulation, freq_hz=nominal_hz() + offset,
+                         timing=float(rng.uniform(0.0, 1.0)),
+                         phase=float(rng.uniform(0.0, 2 * np.pi)))
+    write_carrier(out / "adc.txt", carrier, REACQUIRE_CHANNEL, clocks, rng, REACQUIRE_PEAK)
+    np.save(out / f"bits{REACQUIRE_CHANNEL}.npy", carrier.bits)
+    print(f"{name}: {'QPSK' if modulation == QPSK else 'BPSK'}, carrier {offset:+.1f} Hz from the "
+          f"nominal, acquisition bound {bound} clocks, {clocks} clocks of stimulus, "
+          f"peak {REACQUIRE_PEAK:.0f} LSB (amplitude {carrier.amplitude:.1f})")
+
+    expect = {"test": name, "kind": "plan", "channel": REACQUIRE_CHANNEL, "ratio": 50,
+              "halfbands": 0, "phases": [], "settings": active_fields(words),
+              "design": {"samples_per_symbol": 6.0},
+              "carriers": {str(REACQUIRE_CHANNEL): carrier_expect(carrier)}}
+    expect["events"] = [["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
+                        ["LOCK", "TRACK", "LOCKED"], ["TRACK", "IDLE", "DISABLE"],
+                        ["IDLE", "PULL_IN", "ENABLE"], ["PULL_IN", "LOCK", "CONVERGED"],
+                        ["LOCK", "TRACK", "LOCKED"]]
+    expect["min_symbol_packets"] = REACQUIRE_PACKETS + HOLD_PACKETS
+    expect["max_drops"] = 0
+    expect["track_hold_symbols"] = HOLD_PACKETS * size
+    expect["track_entry_report"] = True
+    write_expect(out, expect)
+
+
+def fll_rest_test(name, seed, out):
+    """The FLL alone on a clean carrier exactly at the nominal, kept in PULL_IN, and the
+    NCO frequency of the status packets over a window after it has settled."""
+    rng = np.random.default_rng(seed)
+    modulation = BPSK
+    fields = host_fields(modulation)
+    fields.update(CONV_DWELL=65535, FLL_TIMEOUT=65535, STATUS_INTERVAL=16)
+    s, words = setup_script(fields)
+    tau, k_be, g1 = fll_time_constant(words)
+    settle = int(FLL_SETTLE_TIMES * tau)
+    window = int(FLL_SETTLE_TIMES * tau)
+    s.write("CONTROL", 1)
+    s.mark("enable")
+    s.wait(settle)
+    s.mark("window")
+    s.wait(window)
+    s.read("STATUS", regs.STATE["PULL_IN"], 0x7)
+    finish(s).save(out / "plan.txt")
+
+    clocks = 40_000 + settle + window + 20_000
+    carrier = ti.Carrier(modulation=modulation, freq_hz=nominal_hz(),
+                         timing=float(rng.uniform(0.0, 1.0)),
+                         phase=float(rng.uniform(0.0, 2 * np.pi)))
+    write_carrier(out / "adc.txt", carrier, REACQUIRE_CHANNEL, clocks, rng, REACQUIRE_PEAK)
+    np.save(out / f"bits{REACQUIRE_CHANNEL}.npy", carrier.bits)
+    print(f"{name}: K_be {k_be:.0f} LSB per Rs, g1 {g1:.3e}, 1 / g1 = {tau:.0f} clocks, "
+          f"settle and window {settle} clocks each, {clocks} clocks of stimulus")
+
+    expect = {"test": name, "kind": "plan", "channel": REACQUIRE_CHANNEL, "ratio": 50,
+              "halfbands": 0, "phases": [], "settings": active_fields(words),
+              "design": {"samples_per_symbol": 6.0},
+              "carriers": {str(REACQUIRE_CHANNEL): carrier_expect(carrier)},
+              "events": [["IDLE", "PULL_IN", "ENABLE"]], "min_symbol_packets": 0,
+              "max_drops": 0}
+    # A bias of b LSB in the band-edge error moves the FLL's rest point by
+    # b / K_be Rs. Rounding half up leaves b near 2^-(c + 9) LSB once the data
+    # spread the block sum over many LSB, a floor near -1/2 LSB. The bound sits
+    # at a tenth of an LSB, so either figure is clear of it.
+    expect["fll_rest"] = {"bound_hz": FLL_BIAS_BOUND_HZ, "k_be": k_be, "g1": g1,
+                          "window_updates": window / regs.get(words, "BE_CLOCKS")}
+    write_expect(out, expect)
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -940,6 +1153,12 @@ def main():
     check_header()
     write_register_table(out / "regs.txt")
     name = opts.test
+    if name == "reenable_qpsk" or name.startswith("reenable_offset"):
+        reacquire_test(name, opts.seed, out)
+        return 0
+    if name == "fll_bias_bpsk":
+        fll_rest_test(name, opts.seed, out)
+        return 0
     if plan_test(name, opts.seed, out):
         return 0
     if name == "lock_load_handover":

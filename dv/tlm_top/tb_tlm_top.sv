@@ -218,5 +218,9 @@ module tb_tlm_top;
   `MBT_TEST("symbol_drops", test_plan())
   `MBT_TEST("lock_load_handover", test_plan())
   `MBT_TEST("status_settled", test_plan())
+  `MBT_TEST("reenable_qpsk", test_plan())
+  `MBT_TEST("reenable_offset_1", test_plan())
+  `MBT_TEST("reenable_offset_2", test_plan())
+  `MBT_TEST("fll_bias_bpsk", test_plan())
 
 endmodule
