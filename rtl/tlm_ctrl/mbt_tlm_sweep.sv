@@ -138,12 +138,37 @@ module mbt_tlm_sweep
   logic [MAG_HALF-1:0] magnitude_hi_q;
   logic                magnitude_carry_q;
   logic                negative_q;
-  logic [  MAG_HALF:0] magnitude_lo_sum;
+  logic [MAG_HALF-1:0] magnitude_lo_addend;
+  logic [MAG_HALF-1:0] magnitude_hi_addend;
+  logic [MAG_HALF-1:0] magnitude_lo_sum;
+  logic                magnitude_lo_carry;
+  logic [MAG_HALF-1:0] magnitude_hi_sum;
+  logic                unused_magnitude_hi_carry;
   logic [         7:0] index_half;
 
   assign index_half = 8'((index_i + 9'd1) >> 1);
-  assign magnitude_lo_sum = {1'b0, magnitude_lo_q} +
-      (multiplier_q[0] ? {1'b0, multiplicand_q[MAG_HALF-1:0]} : '0);
+  assign magnitude_lo_addend = multiplier_q[0] ? multiplicand_q[MAG_HALF-1:0] : '0;
+  assign magnitude_hi_addend = multiplier_q[0] ? multiplicand_q[MAG_W-1:MAG_HALF] : '0;
+
+  mbt_prefix_add #(
+      .WIDTH(MAG_HALF)
+  ) u_magnitude_lo_add (
+      .a_i    (magnitude_lo_q),
+      .b_i    (magnitude_lo_addend),
+      .carry_i(1'b0),
+      .sum_o  (magnitude_lo_sum),
+      .carry_o(magnitude_lo_carry)
+  );
+
+  mbt_prefix_add #(
+      .WIDTH(MAG_HALF)
+  ) u_magnitude_hi_add (
+      .a_i    (magnitude_hi_q),
+      .b_i    (magnitude_hi_addend),
+      .carry_i(magnitude_carry_q),
+      .sum_o  (magnitude_hi_sum),
+      .carry_o(unused_magnitude_hi_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,10 +196,9 @@ module mbt_tlm_sweep
       end
       if (timer_q != '0 && timer_q <= MULTIPLY_LAST) begin
         if (timer_q[0]) begin
-          {magnitude_carry_q, magnitude_lo_q} <= magnitude_lo_sum;
+          {magnitude_carry_q, magnitude_lo_q} <= {magnitude_lo_carry, magnitude_lo_sum};
         end else begin
-          magnitude_hi_q <= magnitude_hi_q + MAG_HALF'(magnitude_carry_q) +
-              (multiplier_q[0] ? multiplicand_q[MAG_W-1:MAG_HALF] : '0);
+          magnitude_hi_q <= magnitude_hi_sum;
           magnitude_carry_q <= 1'b0;
           multiplier_q <= multiplier_q >> 1;
           multiplicand_q <= multiplicand_q << 1;
