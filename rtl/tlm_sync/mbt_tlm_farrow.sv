@@ -35,7 +35,7 @@ module mbt_tlm_farrow
 
   // Pass control
   logic [CLOCKS-1:0] stage_q;
-  logic [      15:0] mu_q;
+  logic [  MU_W-1:0] factor_q;
   logic              combine_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -48,9 +48,13 @@ module mbt_tlm_farrow
     end
   end
 
+  // Multiplier factor, mu for the Horner passes and then the sixth. Both are
+  // loaded a clock ahead, so the multiplier reads a register and no select.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      mu_q <= mu_i;
+      factor_q <= mu_i;
+    end else if (stage_q[CLOCKS-4]) begin
+      factor_q <= SIXTH;
     end
   end
 
@@ -127,14 +131,11 @@ module mbt_tlm_farrow
     end
 
     // Multiplier operands
-    logic signed [TERM_W-1:0] term_q;
-    logic signed [TERM_W-1:0] operand;
-    logic        [  MU_W-1:0] factor;
+    // The operand register takes c3 at the start, which is safe because no
+    // combine runs in that clock, and each Horner term as it is formed.
+    logic signed [   TERM_W-1:0] operand_q;
     logic        [PRODUCT_W-1:0] product_sum;
     logic        [PRODUCT_W-1:0] product_carry;
-
-    assign operand = stage_q[0] ? c3_q : term_q;
-    assign factor  = stage_q[CLOCKS-3] ? SIXTH : mu_q;
 
     mbt_carry_save_mult #(
         .A_W     (TERM_W),
@@ -144,8 +145,8 @@ module mbt_tlm_farrow
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .enable_i(multiply),
-        .a_i     (operand),
-        .b_i     (factor),
+        .a_i     (operand_q),
+        .b_i     (factor_q),
         .sum_o   (product_sum),
         .carry_o (product_carry)
     );
@@ -206,8 +207,10 @@ module mbt_tlm_farrow
     logic signed [PRODUCT_W-1:0] scaled_q;
 
     always_ff @(posedge clk_i) begin
-      if (high_step) begin
-        term_q <= TERM_W'($signed(high));
+      if (start_i) begin
+        operand_q <= c3_q;
+      end else if (high_step) begin
+        operand_q <= TERM_W'($signed(high));
       end
       if (stage_q[CLOCKS-1]) begin
         scaled_q <= {high, low_q};
