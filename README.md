@@ -15,11 +15,13 @@ makes an edge, a COMMIT in IDLE loads the NCO within the limits it commits,
 the AGC gain stays inside the range the gain application can take, the C/N0
 result keeps the bandwidth constant of its own interval, and a loop write held
 exactly at a tracking limit loses its rate, so the NCO never passes the limit.
-The reset and PPS ports of every unit are now timed in layout. The tree was
-synthesized, laid out unit by unit, proved equal to its RTL after layout and
-run at gate level again on commit 98a87f8, as the measured results below say.
-Synthesis of the whole design misses 600 MHz there by 12.1 ps on one path (see
-the known issues), while every unit meets the clock after layout. The
+The reset and PPS ports of every unit are now timed in layout. The C/N0 estimator now forms its square over three clocks,
+so its result comes 34 clocks after the interval's last tick. The units were
+laid out, proved equal to their RTL after layout and run at gate level on
+commit 98a87f8, whose receiver RTL differs from this tree only in that
+square. Those runs were not repeated on this tree, and synthesis of the whole
+design on commit 3043ee1 misses 600 MHz by 9.6 ps on the record builder's
+drop counter (see the known issues). The
 repository also holds a second block on the same chip and clock, the BPSK/QPSK
 telemetry demodulator `mbt_tlm_top`, described in its own section below. The
 demodulator is not part of the receiver's release.
@@ -118,8 +120,10 @@ are in `doc/interface.rst`.
 
 ## Measured results
 
-Synthesis, layout, the equivalence checks and the gate-level run were made on
-commit 98a87f8, whose receiver RTL is that of this landing. The unit-bench and
+Layout, the equivalence checks and the gate-level run were made on commit
+98a87f8, whose receiver RTL differs from this tree only in the C/N0
+estimator's square, now over three clocks. Whole-design synthesis was made on
+commit 3043ee1, whose receiver RTL is that of this tree. The unit-bench and
 `make test-long` figures were measured on the RTL of release 1.0 (commit
 9d36f20) and were not measured again. We expect the corrections since then
 to leave them as they are, because each acts only at a setting or an event
@@ -145,7 +149,7 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
 | Proofs | all six proofs pass (the adders and carry-save trees at every size the design uses, the record FIFO, the stream transmitter, the joined FIFO and stream to depth 18, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator | `make formal` |
-| 600 MHz at the slow corner, whole design | miss: worst setup slack -12.1 ps, total -12.1 ps, on one path of the C/N0 estimator; 281,703 cells, 52,322 um2, no latch, 3 endpoints under 40 ps. The commit before the last steering change (08396b2) met with +24.1 ps | `make synth` |
+| 600 MHz at the slow corner, whole design | miss (commit 3043ee1): worst setup slack -9.6 ps, total -42.6 ps, on the record builder's drop counter; 281,426 cells, 52,273 um2, no latch, 11 endpoints under 40 ps. The C/N0 square, the miss of the run before, is no longer among them | `make synth` |
 | 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC) | `make pnr` |
 | Routed netlist equal to its RTL | every unit proved | `make equiv` |
 | Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
@@ -269,7 +273,7 @@ own bench; the known issues list the long runs that were not run.
 | Es/N0 estimate within 0.5 dB from 3 to 15 dB | demodulator bench, mean error -0.35, -0.20, -0.25, +0.03 and -0.28 dB at 3, 6, 9, 12 and 15 dB, worst single block 0.70 dB at 3 dB; carrier bench per block within 0.28 dB at 3, 8 and 15 dB | `make test-long` (`esn0_3` to `esn0_15`), `make test-tlm_carrier` |
 | Noise alone: no TRACK | none over 3,968 symbols; the 10^6-symbol run was not run | `make test-tlm_demod` |
 | Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` |
-| 600 MHz at the slow corner | miss: worst setup slack -24.6 ps, total -42.4 ps, 227,385 cells, 41,185 um2, no latch; the run before the last fixes met with +14.0 ps (see known issues) | `make synth-tlm` |
+| 600 MHz at the slow corner | met: worst setup slack +39.1 ps, no negative slack, 227,626 cells, 41,433 um2, no latch, one endpoint under 40 ps (the record builder's drop counter), on a commit whose RTL is that of this tree | `make synth-tlm` |
 | Planted faults | 30 faults of five units: 24 killed, M50, M52, M59, M61 and M72 proved equivalent, M69 waived with its reason | `make mutants` |
 | Symbol FIFO: nothing lost or repeated through the reservation and the late header, bounded open packet | both proved unbounded at depth 8 and N of at most 9 | `make formal` |
 
@@ -341,7 +345,8 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 
 Beacon receiver: timing and layout
 
-- `make synth` of commit 98a87f8 misses 600 MHz by -12.1 ps (total -12.1 ps) on one path of the C/N0 estimator, from the registered cross product through the 29-bit add of its two-clock square (`cross_q` to `square_qq`). The path did not change since the release and had 46.9 ps on commit 08396b2, which met with +24.1 ps and differs from 98a87f8 only in the two compares of the NCO steering. A second attempt at high effort missed by -128.2 ps. Splitting that add over a third clock of the square would move `CN0_LATENCY` from 33 to 34, and it was not made in this landing. The laid-out C/N0 unit has 249.9 ps of setup slack at WC. The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
+- `make synth` of commit 3043ee1 misses 600 MHz by -9.6 ps (total -42.6 ps) on the record builder's 16-bit saturating drop counter (`drop_count_q` to `drop_count_q`), a path unchanged since the release, and the COMMIT check's `rd_q` has only 7.4 ps. The C/N0 square that missed by -12.1 ps before now has 288 ps or more in a flattened unit run. A restructured drop counter and COMMIT product met the clock with +57.0 ps in one run, but their tests did not finish in time, so they are not in this tree. The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
+- Layout, the equivalence checks and the gate-level run were not repeated after the C/N0 square changed (`make pnr`, `make equiv`, `make gl`); their figures are those of commit 98a87f8.
 - Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
 - Smallest layout margins (`make pnr`, commit 98a87f8): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 25.7 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
@@ -405,7 +410,8 @@ Beacon receiver: design
 
 Telemetry demodulator: timing
 
-- `make synth-tlm` was not run in this landing. The demodulator's register file synthesized alone now misses by -24.5 ps on a path of its COMMIT check that did not change (from the shadow set to `coef_index_q`), where it had +102.9 ps before. In the last whole run `make synth-tlm` missed 600 MHz by -24.6 ps (total -42.4 ps) on the output packer's write address and the band-edge detector's block flag, paths that had 237 ps and 156 ps in the run before with the same RTL in those units. Three rounds of fixes were made (from -108.4 ps and 39 failing endpoints), and the best run, on commit 99e2b76, met the clock with 14.0 ps to spare. Unchanged paths moved by 150 to 260 ps between runs, so the margin is not settled by any one run.
+- `make synth-tlm` meets 600 MHz with +39.1 ps; the record builder's drop counter (39.1 ps), the timing NCO's `mu_q` (42.4 ps in an earlier run) and the shared halfband RAM read (59.0 ps) are the thinnest paths, and one run does not settle their margins.
+- The Farrow's multiplier operand is now loaded a clock early from registers; that it equals the old select rests on the unit benches and on the assertion that no start comes while a combine runs, because an equivalence proof of old and new did not finish.
 - The demodulator has not been laid out, proved equal to its netlist or run at gate level.
 - Three places exceed the 24-bit adder rule and pass synthesis: the timing unit's 44-bit negation in front of its slip adder, the band-edge detector's 48-bit error shift and the AGC's 48-bit input to the shared log2.
 
@@ -420,6 +426,9 @@ Telemetry demodulator: tests kept as known failures
 
 Telemetry demodulator: verification gaps
 
+- The re-enable tests (`reenable_qpsk`, `reenable_offset_1`, `reenable_offset_2`) and `fll_bias_bpsk` passed on their bench branch merged with this tree's RTL; the whole `make test` and `.ci/run` were not run on this tree, nor were `tlm_demod`, `tlm_top_long` or the receiver's top bench after the C/N0 change.
+- The 25 Hz bound of `fll_bias_bpsk` is the test's own, and the band-edge clear and rounding tests run on one seed each.
+- The model's QPSK test frames carry the sync marker reversed on Q, which biases the band-edge error by about -5 LSB in those runs.
 - `lock_load_handover` requires TRACK between 2 clocks and 3 symbols after the LOCK entry; the 2-clock bound is the test's own, so a stale confirmation that reached the sequencer a few clocks late would pass it.
 - The new sequencer cases of `tlm_ctrl` (LOCK entered with the lock not yet confirmed) were not run against the sequencer before the change.
 - The check that a demodulator COMMIT load meets the limits of its own COMMIT reads the shadow set of the register file by hierarchical name, in simulation only.
@@ -440,6 +449,9 @@ Telemetry demodulator: verification gaps
 
 Telemetry demodulator: design
 
+- With one band-edge output per FLL update and the largest FLL gain, the FLL wanders about 1.1 to 1.4 kHz rms on clean QPSK (the model agrees), so it can hand the Costas loop an offset near its lock-in range; only a smaller gain or a longer band-edge block narrows it.
+- A band-edge error that leaves in the clock of a clear or load still becomes an FLL request, and a matched-filter output in flight at a clear reaches the timing unit as its first sample.
+- The lock dwell floor of 2^(`AVG_SHIFT` + 2) also slows every lock, a relock in HOLD included, by up to that many symbols.
 - The lock detector never confirms on fewer than 2^(`AVG_SHIFT` + 2) metrics, which keeps a Costas loop at Bn T = 0.005 or wider that still slips cycles out of TRACK at `AVG_SHIFT` 4 or more, but a narrower loop's beats can outlast that floor (68 symbols at a threshold of half the mean for Bn T = 0.0025), and COMMIT does not check the carrier page's `LOCK_DWELL` >= 1 / (2 Bn T) rule, so that rule rests on the host. The pull-in figures are from a noiseless phase-domain model of the second-order loop. `lock_confirmed` is not visible to the host.
 - The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
 - The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
