@@ -274,6 +274,24 @@ file as written.
        1 MSPS, and 5 Hz with 16-sample sums at 5 kSPS. The shorter dwell is
        refused with the ``LOCK_DWELL`` bit alone and is accepted once
        ``FLL_CONV_THRESH`` is 0.
+   * - ``commit_loop_rate``, ``commit_output_rate``,
+       ``commit_holdover_rate``, ``commit_dwell_rate``
+     - The checks that take N = R x 2^(H+1) x D, each at its exact bound and
+       one step of R, H, D, P or I past it: N of 600 and 120,000, P x N of
+       600,000 and 600,000,000, N x 2^I just below 2^32 and at it, and an
+       ``LOCK_DWELL`` with no margin left where one step of R or D lowers
+       lg(N). The cases include R = 1,000 with D = 8, R = 16 with D = 1 and
+       D = 8, D of 0, every field at its largest, and a P x N that is legal
+       modulo 2^32. Each COMMIT follows its writes with no idle clock, and
+       the register written last decides it, so a check one write behind
+       decides the other way. Some of these writes carry byte strobes with
+       the other bytes inverted. A ``SHADOW_CHECK`` read also follows a
+       write directly. Every COMMIT is checked for ``PSLVERR``,
+       ``COMMIT_REFUSED``, the exact ``SHADOW_CHECK`` and the active set.
+       The ratio, shift, halfband count and decimation must reach the units
+       in the clock after the access clock, and ``DUMP_LENGTH`` one clock
+       later. The expected bits come from the register model and from a
+       second calculation from the check table in ``stim.py``.
    * - ``seq_third_order``
      - The third-order loop at 80 dB-Hz on a 50 kHz/s ramp that steps to
        20 kHz/s eight updates into the handover. The FLL dwell is the 32

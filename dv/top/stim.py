@@ -41,6 +41,12 @@ class Script:
     def active(self, key, value, index=0):
         self.lines.append(f"ACT {key} {index} {value & ((1 << 64) - 1):x}")
 
+    def commit_timing(self, key, *values):
+        self.lines.append(f"ACTC {key} " + " ".join(f"{v & ((1 << 64) - 1):x}" for v in values))
+
+    def back_to_back(self, count):
+        self.lines.append(f"B2B {count}")
+
     def idle(self, clocks):
         self.lines.append(f"IDLE {clocks}")
 
@@ -632,6 +638,394 @@ def lock_dwell_script():
     return s
 
 
+# Rate checks at their edges
+#
+# Every COMMIT below follows its writes with no idle clock, so a check that
+# still used a value from before the last write would decide the other way.
+
+
+def rate_bits(values):
+    """SHADOW_CHECK bits of the rules on R, H, D, N, P and I, and LOCK_DWELL.
+
+    Worked out again from the check table of the interface page, apart from
+    the register model, so that the two can be compared.
+    """
+    r = values["FE_CIC"] & 0x3FF
+    shift = values["FE_CIC"] >> 16 & 0x3F
+    h = values["DEC_CFG"] & 0x7
+    d = values["DEC_CFG"] >> 8 & 0xF
+    p = max(values["MEAS_DUMP"] & 0xFFFFF, 1)
+    sub = values["CN0_CFG"] & 0xF
+    interval = values["CN0_CFG"] >> 8 & 0x1F
+    interval = min(max(interval, min(sub, 10) + 1), 24)
+    n = r * 2 ** (h + 1) * d
+    failed = {
+        "RATIO": not 16 <= r <= 1000,
+        "DECIM": not 1 <= d <= 8,
+        "HB": h > 6,
+        "LOOP_RATE": not 600 <= n <= 120_000,
+        "OUTPUT_RATE": not 600_000 <= p * n <= 600_000_000,
+        "HOLDOVER": n * 2**interval >= 2**32,
+        "CIC_SHIFT": 2**shift * r**5 > 2**50,
+    }
+    conv_thresh = values["TRK_FLL_CONV"] & 0xFFFF
+    conv_dwell = values["TRK_FLL_CONV"] >> 16
+    if conv_thresh != 0 or conv_dwell == 0:
+        third = values["TRK_SUM"] >> 16 & 1
+        k = values["TRK_SUM"] >> 8 & 0xF
+        word = values["TRK_PLL_C3" if third else "TRK_PLL_C2"]
+        m = (word >> 6) - (1 << 26 if word >> 31 else 0)
+        s = word & 0x3F
+        dwell = values["SEQ_PLL"] >> 16
+        if m <= 0 or dwell == 0:
+            failed["LOCK_DWELL"] = True
+        else:
+            w = dwell.bit_length() - 1
+            if third:
+                left = 3 * w + (m.bit_length() - 1) + 2 * (n.bit_length() - 1) + 2 * k - s
+                failed["LOCK_DWELL"] = left < 48
+            else:
+                left = 2 * w + (m.bit_length() - 1) + (n.bit_length() - 1) + k - s
+                failed["LOCK_DWELL"] = left < 29
+    else:
+        failed["LOCK_DWELL"] = False
+    return sum(1 << regs.CHECK_BITS[name] for name, bad in failed.items() if bad)
+
+
+RATE_BITS = sum(1 << regs.CHECK_BITS[name] for name in (
+    "RATIO", "DECIM", "HB", "LOOP_RATE", "OUTPUT_RATE", "HOLDOVER", "CIC_SHIFT", "LOCK_DWELL"))
+HOLDOVER_REGISTERS = ("HOLD_THRESH", "HOLD_QUALIFY", "HOLD_COUNT")
+# Restart-class settings reach the units in the clock after the COMMIT access
+# clock. A live set accepted in IDLE is copied to the active set in that
+# clock, so the units see it one clock later.
+RESTART_KEYS = ("cic_ratio", "cic_shift", "hb_count", "fir_decim")
+LIVE_KEYS = ("dump_length",)
+
+
+def expected_check(values, title):
+    """SHADOW_CHECK of a set, where the model and rate_bits must agree."""
+    reset = regs.reset_values()
+    if any(values[name] != reset[name] for name in HOLDOVER_REGISTERS):
+        raise SystemExit(f"{title}: rate_bits takes the holdover thresholds and counts at reset")
+    fail = regs.shadow_check(values)
+    if regs.shadow_legal(values) is None:
+        raise SystemExit(f"{title}: a set whose outcome the specification leaves open")
+    if fail & RATE_BITS != rate_bits(values):
+        raise SystemExit(f"{title}: the model gives {fail:03x}, the check table {rate_bits(values):03x}")
+    return fail
+
+
+def chain_set(ratio, hb, decim, dump=1000, interval=15, sub=8, shift=None):
+    if shift is None:
+        shift = regs.largest_cic_shift(ratio)
+    return {
+        "FE_CIC": regs.pack("FE_CIC", CIC_RATIO=ratio, CIC_SHIFT=shift),
+        "DEC_CFG": regs.pack("DEC_CFG", HB_COUNT=hb, FIR_DECIM=decim),
+        "MEAS_DUMP": regs.pack("MEAS_DUMP", DUMP_LENGTH=dump),
+        "CN0_CFG": regs.pack("CN0_CFG", SUB_LOG2=sub, INTERVAL_LOG2=interval),
+    }
+
+
+def strobed(old, new):
+    """Data and strobes that turn old into new, with the other bytes inverted."""
+    strb = 0
+    data = ~new & FULL
+    for b in range(4):
+        mask = 0xFF << (8 * b)
+        if (old ^ new) & mask:
+            strb |= 1 << b
+            data = (data & ~mask) | (new & mask)
+    return data, strb
+
+
+class CommitRun:
+    """Shadow and active sets of a script, with the COMMIT bursts that change them."""
+
+    def __init__(self, s):
+        self.s = s
+        self.shadow = regs.reset_values()
+        self.active = dict(self.shadow)
+
+    def _writes(self, writes, strobes):
+        values = dict(self.shadow)
+        stale = None
+        for index, (name, value) in enumerate(writes):
+            if index == len(writes) - 1:
+                stale = dict(values)
+            if strobes:
+                data, strb = strobed(values[name], value)
+            else:
+                data, strb = value, 0xF
+            self.s.write(name, data, strb)
+            values[name] = regs.merge_strobes(values[name], data, strb) & regs.BY_NAME[name].mask
+            if values[name] != value:
+                raise SystemExit(f"{name}: strobes give {values[name]:08x}, not {value:08x}")
+        return values, stale
+
+    def commit(self, title, writes, strobes=False, flips=True):
+        """Writes, then COMMIT in the next transfer.
+
+        With flips set, the set before the last write must have the other
+        outcome, so a check one write behind decides the COMMIT wrongly.
+        """
+        values, stale = self._writes(writes, strobes)
+        fail = expected_check(values, title)
+        if flips and (expected_check(stale, title) == 0) == (fail == 0):
+            raise SystemExit(f"{title}: the last write does not change the outcome")
+        if fail:
+            self.s.write_error("COMMIT", 1)
+            result = self.active
+        else:
+            self.s.write("COMMIT", 1)
+            result = values
+        if writes:
+            self.s.back_to_back(len(writes) + 1)
+        before = top.active_settings(self.active)
+        after = top.active_settings(result)
+        for key in RESTART_KEYS:
+            self.s.commit_timing(key, before[key], after[key], after[key])
+        for key in LIVE_KEYS:
+            self.s.commit_timing(key, before[key], before[key], after[key])
+        self.s.read("SHADOW_CHECK", fail)
+        self.s.read("FLAGS", REFUSED if fail else 0, REFUSED)
+        if fail:
+            self.s.write("FLAGS", REFUSED)
+        for key, value in after.items():
+            if isinstance(value, list):
+                for index in (0, regs.FIR_CENTRE, 62):
+                    self.s.active(key, value[index], index)
+            else:
+                self.s.active(key, value)
+        for name, _ in writes:
+            self.s.read(name, values[name])
+        self.shadow = values
+        self.active = dict(result)
+        return fail
+
+    def probe(self, title, writes, strobes=False):
+        """Writes, then a SHADOW_CHECK read in the next transfer."""
+        values, stale = self._writes(writes, strobes)
+        fail = expected_check(values, title)
+        if expected_check(stale, title) == fail:
+            raise SystemExit(f"{title}: the last write does not change SHADOW_CHECK")
+        self.s.read("SHADOW_CHECK", fail)
+        self.s.back_to_back(len(writes) + 1)
+        self.shadow = values
+        return fail
+
+
+def check_mask(names):
+    return sum(1 << regs.CHECK_BITS[name] for name in names)
+
+
+def rate_edge(run, title, bound, past, fails):
+    """A set exactly at a bound and one step past it, which fails the named checks.
+
+    bound holds the registers of the legal set and past the one register
+    that takes it one step past. The COMMITs alternate between the two with
+    the deciding register written last.
+    """
+    (flip, beyond), = past.items()
+    legal = dict(run.shadow)
+    legal.update(bound)
+    illegal = dict(legal)
+    illegal[flip] = beyond
+    if expected_check(legal, title) != 0:
+        raise SystemExit(f"{title}: the bound fails {expected_check(legal, title):03x}")
+    if expected_check(illegal, title) != check_mask(fails):
+        raise SystemExit(f"{title}: one step past fails {expected_check(illegal, title):03x}, "
+                         f"not {' and '.join(fails)}")
+    s = run.s
+    s.note(f"{title}: set one step past, deciding register last")
+    writes = [(name, value) for name, value in bound.items()
+              if name != flip and run.shadow[name] != value]
+    run.commit(title, writes + [(flip, beyond)], flips=False)
+    s.note(f"{title}: at the bound")
+    run.commit(title, [(flip, legal[flip])])
+    s.note(f"{title}: one step past")
+    run.commit(title, [(flip, beyond)], strobes=True)
+    s.note(f"{title}: SHADOW_CHECK after each write")
+    run.probe(title, [(flip, legal[flip])], strobes=True)
+    run.probe(title, [(flip, beyond)])
+    s.note(f"{title}: at the bound again")
+    run.commit(title, [(flip, legal[flip])], strobes=True)
+
+
+def refused_probe(run, title, fields):
+    """A refused set far from the bounds, then the set before it again."""
+    s = run.s
+    s.note(f"{title}: refused")
+    back = {name: run.shadow[name] for name in fields}
+    fail = run.commit(title, list(fields.items()), flips=False)
+    if not fail:
+        raise SystemExit(f"{title}: accepted")
+    s.note(f"{title}: restored")
+    run.commit(title, list(back.items()), flips=False)
+
+
+def edge_script(cases, probes=()):
+    s = Script()
+    run = CommitRun(s)
+    s.note("COMMIT of the reset set")
+    run.commit("reset set", [], flips=False)
+    for title, bound, past, fails in cases:
+        rate_edge(run, title, bound, past, fails)
+    for title, fields in probes:
+        refused_probe(run, title, fields)
+    return s
+
+
+
+def chain_edge(title, bound, past, fails):
+    """Case from chain_set arguments, past naming only what differs.
+
+    The CIC shift is the largest legal one for the larger of the two ratios.
+    """
+    ratio = max(bound[0], past.get("ratio", bound[0]))
+    args = dict(zip(("ratio", "hb", "decim", "dump", "interval", "sub"), bound))
+    args["shift"] = regs.largest_cic_shift(ratio)
+    legal = chain_set(**args)
+    beyond = chain_set(**dict(args, **past))
+    changed = {name: value for name, value in beyond.items() if legal[name] != value}
+    if len(changed) != 1:
+        raise SystemExit(f"{title}: one step past changes {sorted(changed)}")
+    return title, legal, changed, fails
+
+
+# (R, H, D, P, I) at the bound, the one field one step past, failing checks
+LOOP_RATE_EDGES = [
+    chain_edge("N = 600 by R, 300 to 299", (300, 0, 1, 2000), {"ratio": 299}, ("LOOP_RATE",)),
+    chain_edge("N = 600 by D, 6 to 5", (50, 0, 6, 2000), {"decim": 5}, ("LOOP_RATE",)),
+    chain_edge("N = 600 by H, 2 to 1", (75, 2, 1, 2000), {"hb": 1}, ("LOOP_RATE",)),
+    chain_edge("N = 600 at R = 25, D 3 to 2", (25, 2, 3, 2000), {"decim": 2}, ("LOOP_RATE",)),
+    chain_edge("N = 120,000 by R, 750 to 751", (750, 4, 5), {"ratio": 751}, ("LOOP_RATE",)),
+    chain_edge("N = 120,000 by D, 5 to 6", (750, 4, 5, 1000, 14), {"decim": 6}, ("LOOP_RATE",)),
+    chain_edge("N = 120,000 at R = 625, D 6 to 7", (625, 4, 6, 1000, 14), {"decim": 7},
+               ("LOOP_RATE",)),
+    chain_edge("N = 120,000 by H, 5 to 6", (375, 5, 5, 1000, 14), {"hb": 6}, ("LOOP_RATE",)),
+    chain_edge("R = 1000 and D = 8, H 2 to 3", (1000, 2, 8), {"hb": 3}, ("LOOP_RATE",)),
+    chain_edge("R = 1000 and D = 8, R to 1001", (1000, 2, 8), {"ratio": 1001}, ("RATIO",)),
+    chain_edge("R = 1000 and D = 8, D to 9", (1000, 2, 8), {"decim": 9}, ("DECIM",)),
+    chain_edge("R = 16 and D = 1, R to 15", (16, 5, 1, 2000), {"ratio": 15}, ("RATIO",)),
+    chain_edge("R = 16 and D = 1, H 5 to 4", (16, 5, 1, 2000), {"hb": 4}, ("LOOP_RATE",)),
+    chain_edge("R = 16 and D = 1, D to 0", (16, 5, 1, 2000), {"decim": 0},
+               ("DECIM", "LOOP_RATE", "OUTPUT_RATE")),
+    chain_edge("R = 16, D 5 to 4", (16, 2, 5, 2000), {"decim": 4}, ("LOOP_RATE",)),
+    chain_edge("R = 16 and D = 8, D to 9", (16, 2, 8), {"decim": 9}, ("DECIM",)),
+    chain_edge("R = 16, H 6 to 7", (16, 6, 1), {"hb": 7}, ("HB",)),
+]
+
+LOOP_RATE_PROBES = [
+    ("every field at its largest", chain_set(1023, 7, 15, 0xFFFFF, 31, 15, 63)),
+    ("R, D and P of 0", chain_set(0, 0, 0, 0, 15, 8, 0)),
+]
+
+OUTPUT_RATE_EDGES = [
+    chain_edge("N = 600, P 1,000 to 999", (75, 2, 1, 1000), {"dump": 999}, ("OUTPUT_RATE",)),
+    chain_edge("N = 600, P 1,000,000 to 1,000,001", (75, 2, 1, 1_000_000), {"dump": 1_000_001},
+               ("OUTPUT_RATE",)),
+    chain_edge("N = 120,000, P 5 to 4", (625, 4, 6, 5), {"dump": 4}, ("OUTPUT_RATE",)),
+    chain_edge("N = 120,000, P 5,000 to 5,001", (625, 4, 6, 5000), {"dump": 5001},
+               ("OUTPUT_RATE",)),
+    chain_edge("R = 1000 and D = 8, P 10 to 9", (1000, 2, 8, 10), {"dump": 9}, ("OUTPUT_RATE",)),
+    chain_edge("R = 1000 and D = 8, P 9,375 to 9,376", (1000, 2, 8, 9375), {"dump": 9376},
+               ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000,000 by D, 5 to 6", (1000, 0, 5, 60_000), {"decim": 6},
+               ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000 by D, 6 to 5", (1000, 0, 6, 50), {"decim": 5}, ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000 by R, 1000 to 999", (1000, 0, 6, 50), {"ratio": 999},
+               ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000,000 by R, 600 to 601", (600, 0, 5, 100_000), {"ratio": 601},
+               ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000,000 by H, 0 to 1", (1000, 0, 5, 60_000), {"hb": 1},
+               ("OUTPUT_RATE",)),
+    chain_edge("P x N = 600,000 by H, 1 to 0", (1000, 1, 3, 50), {"hb": 0}, ("OUTPUT_RATE",)),
+    chain_edge("R = 16, P 390,625 to 390,626", (16, 4, 3, 390_625), {"dump": 390_626},
+               ("OUTPUT_RATE",)),
+    chain_edge("R = 16, P 391 to 390", (16, 4, 3, 391), {"dump": 390}, ("OUTPUT_RATE",)),
+    chain_edge("R = 16, P x N = 600,000,000 by R, 16 to 17", (16, 4, 3, 390_625), {"ratio": 17},
+               ("OUTPUT_RATE",)),
+    chain_edge("R = 16, P x N = 600,000,000 by D, 3 to 4", (16, 4, 3, 390_625), {"decim": 4},
+               ("OUTPUT_RATE",)),
+]
+
+# P x N of 4,295,616,000 is 648,704 modulo 2^32, and P x N at N = 1,024,000
+# (R = 1000, H = 6, D = 8) decides the OUTPUT_RATE bit beside a failing loop rate
+OUTPUT_RATE_PROBES = [
+    ("R = 1000 and D = 8, P x N past 2^32", chain_set(1000, 2, 8, 67_119)),
+    ("N = 1,024,000 with P of 0, which counts as 1", chain_set(1000, 6, 8, 0, 12)),
+    ("N = 1,024,000 with P of 585", chain_set(1000, 6, 8, 585, 12)),
+    ("N = 1,024,000 with P of 586", chain_set(1000, 6, 8, 586, 12)),
+]
+
+HOLDOVER_RATE_EDGES = [
+    chain_edge("N = 2^10 at R = 16 and D = 8, I 21 to 22", (16, 2, 8, 1000, 21), {"interval": 22},
+               ("HOLDOVER",)),
+    chain_edge("N = 2^16 at R = 512 and D = 8, I 15 to 16", (512, 3, 8, 1000, 15),
+               {"interval": 16}, ("HOLDOVER",)),
+    chain_edge("R = 1000 and D = 8, I 16 to 17", (1000, 2, 8, 1000, 16), {"interval": 17},
+               ("HOLDOVER",)),
+    chain_edge("I = 16, R 511 to 512", (511, 3, 8, 1000, 16), {"ratio": 512}, ("HOLDOVER",)),
+    chain_edge("I = 17, D 7 to 8", (512, 2, 7, 1000, 17), {"decim": 8}, ("HOLDOVER",)),
+    chain_edge("I = 16, H 2 to 3", (512, 2, 8, 1000, 16), {"hb": 3}, ("HOLDOVER",)),
+]
+
+# N = 3,840,000 passes with I of 10 and fails with 11, which a sub-block of
+# 2^10 or more asks for. I above 24 acts as 24, where N = 128 passes and
+# N = 256 fails.
+HOLDOVER_RATE_PROBES = [
+    ("N = 3,840,000, I 5 raised to 10 by the sub-block",
+     chain_set(1000, 7, 15, 1000, 5, 9, 0)),
+    ("N = 3,840,000, I 5 raised to 11 by the sub-block",
+     chain_set(1000, 7, 15, 1000, 5, 10, 0)),
+    ("N = 3,840,000, I 5 raised to 11 by a sub-block of 15",
+     chain_set(1000, 7, 15, 1000, 5, 15, 0)),
+    ("N = 128, I 31 acts as 24", chain_set(16, 2, 1, 1000, 31)),
+    ("N = 256, I 31 acts as 24", chain_set(16, 3, 1, 1000, 31)),
+]
+
+
+def dwell_rate_edge(order, sum_log2, bound, past):
+    """LOCK_DWELL at its bound for N of the bound chain, one lg(N) short past it.
+
+    Takes the first loop of the design procedure whose shortest dwell leaves
+    no margin that one step of lg(N) could not use up.
+    """
+    title, legal, changed, _ = chain_edge(f"order {order}, sums of 2^{sum_log2}", bound, past, ())
+    chain = regs.reset_values()
+    chain.update(legal)
+    decim = regs.samples_per_loop(chain)
+    for tenth in range(50, 20000, 7):
+        fields = tracking_set(order, tenth / 10.0, sum_log2, decim)
+        del fields["FE_CIC"], fields["DEC_CFG"]
+        trial = dict(chain)
+        trial.update(fields)
+        shortest = regs.shortest_lock_dwell(trial)
+        if shortest is None or shortest < 2:
+            continue
+        trial["SEQ_PLL"] = regs.pack("SEQ_PLL", LOCK_DWELL=shortest)
+        margin = regs.lock_dwell_margin(trial)
+        if margin < order - 1:
+            fields["SEQ_PLL"] = trial["SEQ_PLL"]
+            legal = dict(legal)
+            legal.update(fields)
+            n_past = regs.samples_per_loop(dict(trial, **changed))
+            title = (f"order {order}, Bn {tenth / 10.0:g} Hz, sums of 2^{sum_log2}, "
+                     f"dwell {shortest}, N {decim} to {n_past}")
+            return title, legal, changed, ("LOCK_DWELL",)
+    raise SystemExit(f"{title}: no loop with a bare margin")
+
+
+DWELL_RATE_EDGES = [
+    dwell_rate_edge(2, 6, (128, 2, 1), {"ratio": 127}),
+    dwell_rate_edge(3, 6, (128, 2, 1), {"ratio": 127}),
+    dwell_rate_edge(2, 6, (43, 2, 3), {"decim": 2}),
+    dwell_rate_edge(3, 6, (43, 2, 3), {"decim": 2}),
+    dwell_rate_edge(2, 4, (512, 3, 8), {"ratio": 511}),
+    dwell_rate_edge(3, 4, (512, 3, 8), {"ratio": 511}),
+]
+
+
 # Tracking limits of the host-load case, as signed 64-bit values
 IDLE_LIMIT_LO = 0xFE10D839CB0A7740 - (1 << 64)
 IDLE_LIMIT_HI = 0x002996E879DDC06C
@@ -766,6 +1160,14 @@ def main():
         cic_shift_script().save(out / "script.txt")
     elif name == "commit_lock_dwell":
         lock_dwell_script().save(out / "script.txt")
+    elif name == "commit_loop_rate":
+        edge_script(LOOP_RATE_EDGES, LOOP_RATE_PROBES).save(out / "script.txt")
+    elif name == "commit_output_rate":
+        edge_script(OUTPUT_RATE_EDGES, OUTPUT_RATE_PROBES).save(out / "script.txt")
+    elif name == "commit_holdover_rate":
+        edge_script(HOLDOVER_RATE_EDGES, HOLDOVER_RATE_PROBES).save(out / "script.txt")
+    elif name == "commit_dwell_rate":
+        edge_script(DWELL_RATE_EDGES).save(out / "script.txt")
     elif name in AGC_LIMIT_CASES:
         expected = agc_limit_expectations(name)
         (out / "expect.txt").write_text("".join(f"{k} {v}\n" for k, v in expected.items()),

@@ -160,6 +160,36 @@ function automatic logic [63:0] active_field(input string key, input int index);
   endcase
 endfunction
 
+// Access clocks of the last transfers, and the active settings in the access
+// clock of the last COMMIT write with GO set and in the two clocks after it
+
+localparam longint unsigned BACK_TO_BACK = 3;
+localparam int unsigned ACCESS_HISTORY = 64;
+
+longint unsigned access_clocks[$];
+longint unsigned commit_access = 0;
+int unsigned commit_stage = 0;
+logic [63:0] commit_samples[string][3];
+string commit_keys[] = '{"cic_ratio", "cic_shift", "hb_count", "fir_decim", "dump_length"};
+
+always @(posedge clk) begin
+  if (commit_stage != 0) begin
+    foreach (commit_keys[i])
+      commit_samples[commit_keys[i]][commit_stage] = active_field(commit_keys[i], 0);
+    commit_stage = (commit_stage + 1) % 3;
+  end
+  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b0) begin
+    access_clocks.push_back(cycle);
+    if (access_clocks.size() > ACCESS_HISTORY) void'(access_clocks.pop_front());
+    if (pwrite && pstrb[0] && pwdata[0] && reg_addr.exists("COMMIT") &&
+        paddr == 12'(reg_addr["COMMIT"])) begin
+      foreach (commit_keys[i]) commit_samples[commit_keys[i]][0] = active_field(commit_keys[i], 0);
+      commit_access = cycle;
+      commit_stage  = 1;
+    end
+  end
+end
+
 // Script of register accesses written by stim.py. One command a line:
 //   W addr data strb       write, no error expected
 //   WE addr data strb      write, PSLVERR expected
@@ -167,6 +197,9 @@ endfunction
 //   RE addr                read, PSLVERR expected
 //   WAIT clocks
 //   ACT key index value    active unit setting
+//   ACTC key v0 v1 v2      active setting in the access clock of the last
+//                          transfer, a COMMIT, and in the two clocks after it
+//   B2B count              the last count transfers ran back to back
 //   IDLE max               random idle clocks between transfers
 //   NOTE text
 task automatic run_script(input string file);
@@ -177,6 +210,8 @@ task automatic run_script(input string file);
   logic [31:0] a;
   logic [31:0] b;
   logic [63:0] c;
+  logic [63:0] d;
+  logic [63:0] e;
   string key;
   int line_number = 0;
   int commands = 0;
@@ -233,6 +268,31 @@ task automatic run_script(input string file);
               ),
               c
               ));
+      end
+      "ACTC": begin
+        if ($sscanf(line, "%s %s %h %h %h", command, key, c, d, e) != 5) bad_line(file, line_number);
+        while (commit_stage != 0) @(posedge clk);
+        if (access_clocks.size() == 0 || commit_access != access_clocks[$] ||
+            !commit_samples.exists(key))
+          fail($sformatf("line %0d: the last transfer was no COMMIT with GO", line_number));
+        else
+          check(commit_samples[key][0] == c && commit_samples[key][1] == d &&
+                commit_samples[key][2] == e, $sformatf(
+                "line %0d: active %s is %h in the COMMIT access clock, then %h and %h, expected %h, %h and %h",
+                line_number, key, commit_samples[key][0], commit_samples[key][1],
+                commit_samples[key][2], c, d, e));
+      end
+      "B2B": begin
+        if ($sscanf(line, "%s %d", command, a) != 2) bad_line(file, line_number);
+        if (a < 2 || access_clocks.size() < a) begin
+          fail($sformatf("line %0d: %0d access clocks recorded, %0d asked for", line_number,
+                         access_clocks.size(), a));
+        end else begin
+          for (int i = access_clocks.size() - a + 1; i < access_clocks.size(); i++)
+            check(access_clocks[i] - access_clocks[i-1] == BACK_TO_BACK, $sformatf(
+                  "line %0d: access clocks %0d and %0d are not back to back", line_number,
+                  access_clocks[i-1], access_clocks[i]));
+        end
       end
       "IDLE": begin
         if ($sscanf(line, "%s %d", command, a) != 2) bad_line(file, line_number);
