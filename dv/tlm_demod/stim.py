@@ -36,6 +36,7 @@ def case(kind, link, symbols, ebn0=None, esn0=None, **extra):
 CASES = {
     # bit error rate at the Eb/N0 where theory gives 1e-3 (and 1e-5); the short runs are for CI
     "ber_qpsk_1e3": case("ber", FAST_QPSK, 10_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
+    "ber_qpsk_1e3_40k": case("ber", FAST_QPSK, 40_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
     "ber_bpsk_1e3_150k": case("ber", FAST_BPSK, 150_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
     "ber_qpsk_1e3_75k": case("ber", FAST_QPSK, 75_000, EBN0_BER_1E3, ppm=100, offset=1 / 32),
     "ber_bpsk_1e5_1m": case("ber", FAST_BPSK, 1_000_000, EBN0_BER_1E5, ppm=100, offset=1 / 32),
