@@ -126,7 +126,13 @@ Benches
        one beat per clock while a queue of records drains with TREADY high, a
        full FIFO with whole records dropped and counted, PPS removed, a
        glitch edge, an edge one clock late, re-arm, and reset in
-       mid-traffic.
+       mid-traffic. The ``drop_*`` tests compare every ``DROPPED`` and every
+       clock of ``record_drop_o`` with a clock-by-clock model of the queue
+       and the admission (``dv/output/admission.py``): drops in the clock of
+       an admission and of a refusal, a count saturated at 65,535 and
+       restarted, and records admitted back to back with drops between them.
+       The model tries each timing that :doc:`records` leaves open, and a run
+       passes when one of them matches it in full.
    * - ``top``
      - ``mbt_top``
      - Every register's reset value, read-back, PSTRB, PSLVERR, COMMIT legal

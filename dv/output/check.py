@@ -9,6 +9,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 from mbt_model import records as model  # noqa: E402
 
+import admission  # noqa: E402
+
 MAX_SHOWN = 12
 REJECT_BIT = 1 << 26
 AMBIGUOUS = 200
@@ -134,10 +136,13 @@ def main():
     headers = []
     totals = {"records": 0, "dropped": 0, "late": 0, "reject": 0, "free": 0, "missing": 0,
               "rejected": 0}
+    exact = args.test.startswith("drop_")
+    kept = []
     for number, (start, stop) in enumerate(epochs):
         entries, pulses, times = simulate(events, start, stop, config)
         final = number == len(epochs) - 1
         stream = [r for r in records if start <= r[0][0] < stop]
+        kept.append((start, stop, entries, stream))
 
         # stream records against the model, in order
         position = 0
@@ -186,25 +191,34 @@ def main():
             position = match + 1
             previous_trigger = trigger
             sequence = (sequence + 1) & 0xFFFF
-        if final and position != len(entries):
-            fail(f"{len(entries) - position} triggered records neither sent nor reported")
+        trailing = len(entries) - position if final else 0
 
         # A trigger dropped at the queue is reported on the next admission, which can be up to
         # four records ahead of the place it would have had in the stream. A record refused by
-        # the FIFO is reported on the very next record.
+        # the FIFO is reported on the very next record. Triggers after the last record on the
+        # stream count as missing after it, since records that were queued ahead of them may
+        # have reported them.
         total_reported = total_skipped = 0
         cumulative_skipped = []
-        for count in skipped:
+        for count in skipped + [trailing]:
             total_skipped += count
             cumulative_skipped.append(total_skipped)
-        for index, count in enumerate(reported):
-            total_reported += count
-            ahead = cumulative_skipped[min(index + 4, len(skipped) - 1)]
-            if not cumulative_skipped[index] <= total_reported <= ahead:
-                fail(f"epoch {number} record {index}: {total_reported} drops reported so far, "
-                     f"{cumulative_skipped[index]} records missing before it")
-        if final and total_reported != total_skipped:
-            fail(f"{total_reported} drops reported, {total_skipped} records missing")
+        saturated = model.DROP_MAX in reported
+        if saturated and not exact:
+            fail(f"epoch {number}: DROPPED saturated in a test without the drop model")
+        elif saturated:
+            # the sums no longer add up, and the drop model checks every header instead
+            print(f"epoch {number}: DROPPED saturated, drop totals not compared")
+        else:
+            for index, count in enumerate(reported):
+                total_reported += count
+                ahead = cumulative_skipped[min(index + 4, len(cumulative_skipped) - 1)]
+                if not cumulative_skipped[index] <= total_reported <= ahead:
+                    fail(f"epoch {number} record {index}: {total_reported} drops reported so "
+                         f"far, {cumulative_skipped[index]} records missing before it")
+            if final and total_reported != total_skipped:
+                fail(f"{total_reported} drops reported, {total_skipped} records missing, "
+                     f"{trailing} of them after the last record")
 
         # pulses and sampled time
         seen = defaultdict(set)
@@ -214,7 +228,7 @@ def main():
             if not start <= cycle < stop:
                 continue
             if words[1] == "pulses":
-                for name, bit in zip(("accept", "reject", "missing"), words[2:5]):
+                for name, bit in zip(("accept", "reject", "missing", "drop"), words[2:6]):
                     if bit == "1":
                         seen[name].add(cycle)
             elif words[1] == "time" and cycle in times:
@@ -233,8 +247,35 @@ def main():
         totals["missing"] += len(seen["missing"])
         totals["rejected"] += len(seen["reject"])
 
+        # record_drop_o follows every clock with a drop, so there is a pulse exactly when
+        # something was dropped and never more pulses than drops
+        if final and not saturated:
+            if total_skipped == 0 and seen["drop"]:
+                fail(f"epoch {number}: record_drop_o high at {sorted(seen['drop'])[:6]} with "
+                     f"nothing dropped")
+            if total_skipped and not seen["drop"]:
+                fail(f"epoch {number}: {total_skipped} records dropped, record_drop_o never high")
+            if len(seen["drop"]) > total_skipped:
+                fail(f"epoch {number}: record_drop_o high in {len(seen['drop'])} clocks, "
+                     f"{total_skipped} records dropped")
+        kept[-1] += (seen["drop"],)
+
     if partial and len(epochs) == 1:
         fail("stream ended inside a record")
+
+    # Drop tests: every header and every record_drop_o clock against the clock-by-clock model
+    cases = None
+    if exact:
+        if len(kept) != 1:
+            fail(f"drop test with {len(kept)} resets")
+        else:
+            start, stop, entries, stream, drops = kept[0]
+            levels = [(int(w[0]), int(w[2])) for w in outputs if w[1] == "ready"]
+            report, problems, cases = admission.check(entries, levels, start, stop, stream, drops)
+            for line in report:
+                print(line)
+            for problem in problems:
+                fail(problem)
     print(f"{len(epochs)} resets, {totals['records']} records matched, {totals['dropped']} "
           f"dropped and reported, {totals['late']} with TIME_LATE, {totals['free']} free-running, "
           f"{totals['reject']} with PPS_REJECT, {totals['missing']} missing and "
@@ -304,6 +345,16 @@ def main():
     for name in ("random_ready_1", "random_ready_2", "random_ready_3"):
         # the load is far below what the FIFO holds through the longest stall
         needs[name] = totals["records"] >= 1500 and totals["dropped"] == 0
+    if cases is not None:
+        raw = cases["raw_counts"]
+        needs["drop_same_clock"] = cases["admission_clock"] >= 8 and cases["refusal_clock"] >= 8
+        needs["drop_saturate"] = (all(n in raw for n in (65534, 65535, 65536))
+                                  and raw[-1] > 70000 and cases["restarts"] >= 3)
+        for name in ("drop_back_to_back_1", "drop_back_to_back_2"):
+            needs[name] = (cases["back_to_back"] >= 40 and cases["clock_before"] >= 10
+                           and cases["admission_clock"] >= 10 and cases["refusal_clock"] >= 10)
+    elif exact:
+        needs[args.test] = False
     if not needs.get(args.test, True):
         fail(f"{args.test} did not reach its case")
     if errors:

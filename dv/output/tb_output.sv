@@ -93,6 +93,7 @@ module tb_output;
   int output_log;
   logic pps_q = 1'b0;
   logic rst_q = 1'b0;
+  logic tready_q = 1'bx;
   logic [2:0] enable_q = '0;
   logic [TICKS_W-1:0] period_q = '0;
   logic [TICKS_W-1:0] window_q = '0;
@@ -206,6 +207,7 @@ module tb_output;
             pps_missing,
             record_drop
         );
+      if (tready !== tready_q) $fdisplay(output_log, "%0d ready %0d", cycle, tready);
       if (cycle % 1000 == 0 || pps_accept || pps_missing)
         $fdisplay(
             output_log,
@@ -221,6 +223,7 @@ module tb_output;
     end
     pps_q <= rst_n ? pps : 1'b0;
     rst_q <= rst_n;
+    tready_q <= rst_n ? tready : 1'bx;
     enable_q <= enable;
     period_q <= period;
     window_q <= window;
@@ -530,6 +533,179 @@ module tb_output;
     drain();
   endtask
 
+  // Directed triggers for the drop tests, one clock each
+  localparam bit [3:0] TRANSITION = 4'b0001;
+  localparam bit [3:0] EVENT = 4'b0010;
+  localparam bit [3:0] MEASUREMENT = 4'b0100;
+  localparam bit [3:0] STATUS = 4'b1000;
+  localparam bit [3:0] EVERY = 4'b1111;
+
+  task automatic quiet(input int unsigned clocks);
+    repeat (clocks) begin
+      @(negedge clk);
+      clear_pulses();
+    end
+  endtask
+
+  task automatic fire(input bit [3:0] sources);
+    seq_state_e previous;
+    @(negedge clk);
+    clear_pulses();
+    randomize_fields();
+    if (sources[0]) begin
+      previous = seq_state;
+      while (seq_state == previous) seq_state = states[$urandom_range(6, 0)];
+    end
+    if (sources[1]) acq_status.event_kind = acq_event_e'($urandom_range(7, 1));
+    if (sources[2]) begin
+      meas.valid = 1'b1;
+      meas.last_index = SET_INDEX_W'($urandom);
+    end
+    status_req = sources[3];
+  endtask
+
+  // Sink held off after one record, which the transmitter takes, so that later records are
+  // written one beat a clock with no read competing for the RAM
+  task automatic stall();
+    quiet(400);
+    u_sink.set_script("0");
+    quiet(20);
+    fire(TRANSITION);
+    quiet(100);
+  endtask
+
+  task automatic resume();
+    quiet(100);
+    u_sink.ready_mode = u_sink.READY_ALWAYS;
+    quiet(600);
+  endtask
+
+  // Behind the first record of stall(), 42 records of three beats leave two free beats
+  task automatic fill(input int unsigned records);
+    repeat (records) begin
+      fire(TRANSITION);
+      quiet(19);
+    end
+  endtask
+
+  // Exactly this many enabled triggers, four a clock
+  task automatic flood(input int unsigned triggers);
+    int unsigned left = triggers;
+    while (left >= 4) begin
+      fire(EVERY);
+      left -= 4;
+    end
+    if (left != 0) fire(4'((1 << left) - 1));
+    quiet(1);
+  endtask
+
+  task automatic test_drop_same_clock();
+    bit [3:0] second[8] = '{
+        EVERY,
+        EVENT | STATUS,
+        TRANSITION,
+        MEASUREMENT,
+        TRANSITION | EVENT | MEASUREMENT,
+        STATUS,
+        MEASUREMENT | STATUS,
+        TRANSITION | EVENT
+    };
+    u_pps.start(SECOND, 20, 700);
+    quiet(400);
+
+    // sink ready, so the head is admitted in the clock the second clock's triggers reach the queue
+    foreach (second[k]) begin
+      fire(EVERY);
+      fire(second[k]);
+      quiet(300);
+    end
+    repeat (3) begin
+      fire(EVERY);
+      fire(EVERY);
+      fire(EVERY);
+      quiet(300);
+      fire(EVERY);
+      quiet(1);
+      fire(EVERY);
+      quiet(300);
+    end
+
+    // full FIFO, so the head is refused in that clock instead
+    stall();
+    fill(42);
+    foreach (second[k]) begin
+      fire(EVERY);
+      fire(second[k]);
+      quiet(60);
+    end
+    for (int k = 0; k < 4; k++) begin
+      fire(4'(1 << k));
+      quiet(40);
+    end
+    fire(EVERY);
+    fire(EVERY);
+    fire(EVERY);
+    quiet(60);
+
+    // status records off: their triggers are not counted
+    enable = 3'b011;
+    quiet(5);
+    fire(EVERY);
+    fire(EVERY);
+    quiet(60);
+    enable = 3'b111;
+    quiet(5);
+
+    resume();
+    fire(EVERY);
+    fire(EVERY);
+    quiet(300);
+    drain();
+  endtask
+
+  task automatic test_drop_saturate();
+    int unsigned counts[4] = '{65534, 65535, 65536, 80001};
+    u_pps.start(SECOND, 20, 700);
+    foreach (counts[k]) begin
+      stall();
+      fill(42);
+      flood(counts[k]);
+      resume();
+      fire(EVERY);
+      fire(EVERY);
+      quiet(300);
+    end
+    stall();
+    fill(42);
+    flood(5);
+    resume();
+    fire(STATUS);
+    quiet(300);
+    drain();
+  endtask
+
+  // Random bursts into a stalled sink: records are admitted one after the other while later
+  // triggers are dropped at the queue, and later still refused by the filling FIFO
+  task automatic test_drop_back_to_back();
+    int unsigned rate;
+    u_pps.start(SECOND, 20, 700);
+    repeat (6) begin
+      rate = $urandom_range(900, 150);
+      stall();
+      repeat (6) begin
+        repeat ($urandom_range(60, 10)) begin
+          if ($urandom_range(999, 0) < rate) fire(4'($urandom_range(15, 1)));
+          else quiet(1);
+        end
+        quiet($urandom_range(40, 0));
+      end
+      resume();
+      fire(STATUS);
+      quiet(300);
+    end
+    drain();
+  endtask
+
   task automatic test_reset_traffic();
     u_pps.start(SECOND, 20, 700);
     u_sink.set_random_ready(200);
@@ -601,6 +777,9 @@ module tb_output;
       "reset_traffic": test_reset_traffic();
       "stream_rate": test_stream_rate();
       "random_ready_1", "random_ready_2", "random_ready_3": test_random_ready();
+      "drop_same_clock": test_drop_same_clock();
+      "drop_saturate": test_drop_saturate();
+      "drop_back_to_back_1", "drop_back_to_back_2": test_drop_back_to_back();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
