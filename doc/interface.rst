@@ -2032,7 +2032,8 @@ The checks run as a pipeline of two register stages that starts from the
 shadow set in the clock after each shadow write, so the result is ready for
 the next access clock, which is at least three clocks later. A COMMIT or a
 read of ``SHADOW_CHECK`` reflects every write whose access clock came before
-its own. The checks are compares and leading-one detections only.
+its own. The checks use compares, leading-one detections, a table of
+``ceil(64 log2(1 + i / 64))`` and short adds, and no multiplier.
 
 Demodulator register map
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2757,22 +2758,26 @@ The class column gives R for restart and L for live.
      - ``LOCK_DWELL``
      - 0000
      - L
-     - Symbols above the lock threshold that declare lock, at least
-       2^(``AVG_SHIFT`` + 2) (see :doc:`tlm_carrier`)
+     - Consecutive lock metrics (one a symbol) at or above
+       ``LOCK_THRESH`` that lock or confirm a lock. A value below the
+       floor that ``AVG_SHIFT`` sets counts as the floor (see
+       :doc:`tlm_carrier`)
    * -
      -
      - 31:16
      - ``UNLOCK_DWELL``
      - 0000
      - L
-     - Symbols below the unlock threshold that declare loss
+     - Consecutive lock metrics below ``UNLOCK_THRESH`` that declare
+       loss, 0 counts as 1
    * - 0x1A8
      - ``LOCK_AVG``
      - 3:0
      - ``AVG_SHIFT``
      - 0
      - L
-     - Running mean of 2^-k
+     - Lock metric as a running mean of weight 2^-k, which also sets the
+       floor of ``LOCK_DWELL``
    * -
      -
      - 7:4

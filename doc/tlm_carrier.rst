@@ -394,8 +394,9 @@ Each new metric is tested once. Outside lock, a lock count counts consecutive
 metrics ``>= lock_thresh`` and clears on one below. The detector locks when
 the count reaches the lock dwell ``D = max(lock_dwell, 2^(avg_shift+2))``,
 held at 65,535. The floor keeps a lock off an average that is still settling
-after a restart and off the slow beat of a Costas loop that is still pulling
-in (section "Lock dwell and Costas pull-in" below). In lock, an unlock count
+after a restart, and for wide enough loops off the slow beat of a Costas loop
+that is still pulling in (section "Lock dwell and Costas pull-in" below gives
+the limits). In lock, an unlock count
 counts consecutive metrics ``< unlock_thresh`` and clears on one at or above it, and
 the detector unlocks when the count reaches ``max(unlock_dwell, 1)``. Both
 counts clear on every change of state and on the clears of L, and they stop at
@@ -439,13 +440,12 @@ Noise alone gives a mean of 0 and a standard deviation of 0.71. The metric's
 standard deviation is about ``sqrt(2^-avg_shift / 2)`` times the per-symbol
 one. We put both thresholds at least four metric standard deviations above 0
 and the lock threshold four below the mean at the lowest Es/N0 of the mission,
-but at least a quarter of that mean. The lock dwell must be at least
-``2^(avg_shift+2)`` symbols, which the detector enforces, and at least
-``1 / (2 Bn T)`` symbols of the Costas loop, which the host must choose (see
-below). The unlock dwell needs only the first term, and the detector does
-not enforce it there. For example, QPSK at
-Eb/N0 = 4 dB (Es/N0 = 7 dB, mean about 0.43) with ``avg_shift = 8`` has a
-metric noise of 0.03, so ``lock_thresh = 0.3`` (9830) and
+but at least a quarter of that mean. The detector raises the lock dwell to
+its floor by itself, and the host must also make ``lock_dwell`` at least
+``1 / (2 Bn T)`` symbols of the Costas loop (see below). For the unlock
+dwell the floor's length is enough, but there the detector does not enforce
+it. For example, QPSK at Eb/N0 = 4 dB (Es/N0 = 7 dB, mean about 0.43) with
+``avg_shift = 8`` has a metric noise of 0.03, so ``lock_thresh = 0.3`` (9830) and
 ``unlock_thresh = 0.15`` (4915) with dwells of 1,024 symbols, far above the
 100 symbols that a loop of Bn T = 0.005 asks for.
 

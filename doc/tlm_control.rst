@@ -167,13 +167,15 @@ PULL_IN gives the event PULL_IN to PULL_IN.
 A handover, or a load that comes without ``clear``, restarts the lock average
 and clears ``lock_confirmed`` but keeps ``carrier_locked`` (see
 :doc:`tlm_carrier`). LOCK therefore needs the lock confirmed on the new
-average, that is, the lock dwell of the carrier page (``LOCK_DWELL``, at
-least 2^(``AVG_SHIFT`` + 2)) of consecutive metrics at or above
-``LOCK_THRESH`` while the Costas loop steers. A lock seen in PULL_IN while only
-the FLL steered cannot carry the sequencer into TRACK, and with a dwell of at
-least 1 / (2 Bn T) symbols, as the carrier page asks, neither can the beat of
-a Costas loop that still slips cycles while it pulls in. The same holds after
-a band-edge alarm.
+average, that is, the lock dwell D of the carrier page of consecutive
+metrics at or above ``LOCK_THRESH`` while the Costas loop steers. A lock seen
+in PULL_IN while only the FLL steered cannot carry the sequencer into TRACK,
+and with a ``LOCK_DWELL`` sized by the carrier page's rule (section "Lock
+dwell and Costas pull-in") neither can the beat of a Costas loop that still
+slips cycles while it pulls in. The same holds after a band-edge alarm.
+Because the restarted average must first reach ``LOCK_THRESH`` and then hold
+for D metrics, ``LOCK_TIMEOUT`` must exceed D by the symbols of that rise, or
+every LOCK visit from PULL_IN ends in its timeout.
 The detector clears the confirmation one clock after the handover pulse, so
 LOCK does not go to TRACK in the clock of the pulse. The assertions
 ``track_needs_confirmed_a`` and ``no_track_on_handover_a`` check that TRACK is

@@ -168,7 +168,8 @@ largest possible power difference (2^33) maps to full scale, and rounded to
 the nearest integer (halves upwards). The FLL settles where the mean error is
 zero, and a plain shift would read half an LSB low on average and leave the
 FLL that much below the carrier. A clear restarts the block sum, also in the
-middle of a block. ``error_o`` carries the error for one clock with
+middle of a block. The demodulator clears the unit on a load as well (see
+:doc:`tlm_carrier`). ``error_o`` carries the error for one clock with
 ``valid``, once per block. A positive error means more power at the upper
 edge, so the carrier lies above the NCO and the NCO frequency must rise.
 

@@ -7,7 +7,8 @@
 // away, but only a clear puts the detector out of lock. A lock kept through a
 // restart is confirmed again by a full lock dwell on the new average. The lock
 // dwell is never shorter than 2^(avg_shift+2) metrics, which covers the
-// settling of the average and the slow beat of a Costas loop still pulling in.
+// settling of the average. The slow beats of a narrow Costas loop still
+// pulling in can last longer, and the host's lock_dwell has to cover those.
 module mbt_tlm_lock
   import mbt_pkg::*;
   import mbt_tlm_pkg::*;
