@@ -695,13 +695,17 @@ concurrent forms are checked too. The joined FIFO-and-stream proof is bounded
 gives.
 
 The exact sums of the prefix adders and the carry-save trees are proved too,
-at every size that the elaborated design uses. ``formal/adder_sizes.py`` lists
+at every size that the elaborated receiver uses. ``formal/adder_sizes.py`` lists
 those sizes from the elaboration, and ``make formal`` fails when the proof file
 misses one. The top-level testbench defines ``MBT_ADDERS_PROVED`` in
 ``dv/top/bench.f``, which leaves out the RTL's two immediate assertions
 ``sum_exact_a`` and ``tree_exact_a``, because the proofs cover them and they
 were evaluated on every input change of several hundred adders and trees. The
-unit testbenches keep them.
+unit testbenches keep them. The demodulator's top-level testbenches define it
+too (``dv/tlm_top/bench.f`` and ``dv/tlm_top_long/bench.f``), but the proofs
+do not elaborate the demodulator, and 4 adder sizes and 11 tree sizes that
+only it uses (for example the 8- and 12-bit adds of the band-edge block sum)
+are checked only by the immediate assertions in its other testbenches.
 
 Gate level
 ----------
