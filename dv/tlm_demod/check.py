@@ -493,6 +493,47 @@ def check_restart(run):
         raise Failure(f"TRACK at a wrong frequency: {bad}")
 
 
+def check_relock(run):
+    """The restart clears the lock, and the demodulator acquires the new carrier as from ENABLE."""
+    check_restart(run)
+    segment = run.expect["segments"][1]
+    first = segment["first_sample"]
+    last = first + segment["samples"]
+
+    # out of lock from the clear on
+    entry = next((s for s, _, _, name, _ in run.states if s >= first and name == "TLM_PULL_IN"), None)
+    if entry is None:
+        raise Failure("no PULL_IN after the restart")
+    rows = run.status[run.status[:, 0] >= first]
+    fall = next((int(r[0]) for r in rows if r[6] == 0), None)
+    if fall is None or fall > entry + 1:
+        raise Failure(f"carrier_locked still high after the clear at sample {entry} (low at {fall})")
+
+    # lock on the new carrier within the acquisition budget
+    locked = run.lock_sample(first)
+    symbols = run.symbols_between(first, locked) if locked is not None else None
+    run.note(f"offset {segment['offset_rs']:+.4f} Rs after the restart: lock after "
+             f"{symbols if symbols is not None else 'no lock'} symbols, budget {ACQ_SYMBOLS}")
+    if symbols is None or symbols > ACQ_SYMBOLS:
+        raise Failure(f"no carrier lock within {ACQ_SYMBOLS} symbols of the restart")
+    samples, error = run.frequency_error()
+    after = (samples >= locked) & (samples < last)
+    residual = float(np.max(np.abs(error[after]))) if np.any(after) else None
+    if residual is None or residual > 0.25 / run.order:
+        raise Failure(f"locked {residual} Rs from the new carrier")
+
+    # TRACK on the new carrier, with its frames intact
+    track = [(a, b) for a, b in run.track_intervals() if a >= locked]
+    if not track or run.symbols_between(first, track[0][0]) > ACQ_SYMBOLS:
+        raise Failure(f"no TRACK within {ACQ_SYMBOLS} symbols of the restart: {run.track_intervals()}")
+    frames = [f for f in run.frames() if f["start"] >= segment["first_symbol"] and f["track"]]
+    errors, bits = run.error_rate(frames)
+    run.note(f"TRACK from sample {track[0][0]}, {residual:.5f} Rs at most from the carrier since the "
+             f"lock, {errors} errors in {bits} bits of {len(frames)} frames")
+    if not bits or errors:
+        raise Failure(f"frames in TRACK after the restart: {errors} errors in {bits} bits")
+
+
 def check_noise(run):
     intervals = run.track_intervals()
     locked = int(np.sum(run.status[:, 6])) if len(run.status) else 0
@@ -503,7 +544,8 @@ def check_noise(run):
 
 
 CHECKS = {"ber": check_ber, "acq": check_acq, "false": check_false, "track": check_track,
-          "pullin": check_pullin, "esn0": check_esn0, "noise": check_noise, "restart": check_restart}
+          "pullin": check_pullin, "esn0": check_esn0, "noise": check_noise, "restart": check_restart,
+          "relock": check_relock}
 
 
 def main():

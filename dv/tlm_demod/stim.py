@@ -83,6 +83,9 @@ CASES = {
     # a restart onto another carrier while the lock detector reads locked, with short waits
     "restart_lock": case("restart", FAST_BPSK, 3_000, esn0=15.0, runs=2, offsets=(0.0, 1 / 8),
                          settle=100, cfg=dict(conv_dwell=16, handover_updates=8)),
+    # the same restart with the host's convergence dwell, and long enough after it to relock
+    "restart_relock": case("relock", FAST_BPSK, (3_000, 5_200), esn0=15.0, runs=2, offsets=(0.0, 1 / 8),
+                           settle=100, cfg=dict(handover_updates=8)),
 
     # noise alone
     "noise_only": case("noise", FAST_QPSK, 4_000, 4.0),
@@ -138,7 +141,8 @@ def build(test, seed, out):
         if spec["kind"] == "pullin":
             jump_sample = int(spec["jump_at"] * sps)
             jumps = ((jump_sample, 0.5),)
-        wave = ts.make_waveform(link.modulation, sps, spec["symbols"], rng, alpha=link.alpha,
+        symbols = spec["symbols"][run] if isinstance(spec["symbols"], tuple) else spec["symbols"]
+        wave = ts.make_waveform(link.modulation, sps, symbols, rng, alpha=link.alpha,
                                 rate_ppm=spec.get("ppm", 0.0), esn0_db=esn0, jumps=jumps,
                                 noise_only=spec["kind"] == "noise")
         level = tc.LEVEL / np.sqrt(np.mean(np.abs(wave.total) ** 2) / 2.0)
