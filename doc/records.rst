@@ -157,36 +157,57 @@ below), the sequencer state and all body fields, so a record shows the inputs
 of the trigger clock whatever happens later.
 
 Several triggers can come in one clock, for example a transition and an
-acquisition event. They enter a queue of four entries in the fixed order
-transition, acquisition event, measurement, status, and records leave in queue
-order. When the queue has fewer free entries than triggers in a clock, the
+acquisition event. They reach the queue in the clock after their trigger clock
+(see Latency) and enter a queue of four entries in the fixed order transition,
+acquisition event, measurement, status, and records leave in queue order. When
+the queue has fewer free entries than triggers reaching it in a clock, the
 first ones in that order are queued and the others are dropped whole and
 counted in ``DROPPED``. Entries leave the queue at the speed of the builder
 (next section), so the queue can only overflow when more than four triggers
 come within about 50 clocks, which the sequencer and the acquisition unit do
 not do in normal operation.
 
+An entry keeps its place up to and including the clock in which it leaves the
+queue, and the place is free for new triggers from the next clock. A refused
+record leaves in its admission clock and an admitted one in the clock of its
+last write. While a record is written, at most three entries wait behind it.
+For example, when a transition, an acquisition event, a measurement and a
+status request reach a queue that holds only the record being written, the
+first three are queued and the status request is dropped.
+
 Admission and drops
 ~~~~~~~~~~~~~~~~~~~
 
 The builder takes the oldest entry and asks the FIFO for room for the whole
-record. If the FIFO has at least ``BEATS`` free beats, the record is
-admitted: it takes the next sequence number, and its header takes the drop
-count and the PPS reject flag as they stand in the admission clock, after
-which both restart. Otherwise the record is dropped whole and the drop count
-goes up by one. The builder never waits for room, so a full stream drops
+record. It asks in every clock in which the queue holds an entry and no
+admitted record is still being written. After a refusal, and after the last
+write of an admitted record, the next entry asks in the clock that follows,
+with no idle clock between. If the FIFO has at least ``BEATS`` free beats, the
+record is admitted: it takes the next sequence number, and its header takes
+the drop count and the PPS reject flag as they stand in the admission clock,
+after which both restart. Otherwise the record is dropped whole and the drop
+count goes up by one. The builder never waits for room, so a full stream drops
 records but never stalls the triggers.
 
 The drop count adds every trigger dropped at the queue and every record
-refused by the FIFO, and it holds at 65,535. In a clock that admits a record,
-the header takes the count from before that clock, and drops in that same
-clock start the new count. A record therefore reports the drops that happened
-between the admission of the record before it and its own admission. Since a
-dropped trigger may be later than records still waiting in the queue, the gap
-is reported on a record up to four places later than where the dropped record
-would have been. As long as the count does not saturate, the number of enabled
-triggers equals the number of admitted records plus the sum of ``DROPPED``
-over them plus the count still pending.
+refused by the FIFO, and it holds at 65,535. A trigger is dropped at the queue
+in the clock it reaches the queue, and a refused record is dropped in its
+admission clock. These are the clocks that ``record_drop_o`` refers to. In a
+clock that admits a record, the header takes the count from before that clock,
+and drops in that same clock start the new count. A record therefore reports the drops that happened between the
+admission of the record before it and its own admission. As long as the count
+does not saturate, the number of enabled triggers equals the number of
+admitted records plus the sum of ``DROPPED`` over them plus the count still
+pending.
+
+A trigger dropped at the queue is newer than the records waiting there, and
+its drop is reported on the first of them admitted after the drop clock. That
+record comes up to three places ahead of the place the dropped record would
+have had in the stream. A queue drop leaves four entries ahead of the dropped
+trigger. The head among them is already being written, or is admitted or
+refused in the drop clock, so at most three can still be admitted after it.
+When all of them are refused, the drop goes to the next admitted record
+together with theirs.
 
 ``PPS_REJECT`` works the same way: it is set by every rejected PPS edge and
 cleared by the admission of a record, and an edge rejected in the admission
@@ -457,7 +478,6 @@ record_drop_o       out    logic               as in ``mbt_output``
 ==================  =====  ==================  ==================================================
 
 The trigger inputs (``enable_i`` to ``cn0_i``) are those of ``mbt_output``.
-An admission request is never made while a record is still being written.
 
 ``mbt_record_fifo`` (parameter ``DEPTH``, a power of two, 128 by default):
 
