@@ -68,7 +68,8 @@ test-long:
 	$(PYTHON) dv/run.py tlm_demod_long --timeout 36000
 	$(PYTHON) dv/run.py tlm_top_long
 
-FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo
+FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo \
+    farrow_retime
 
 # Harness testbenches in the simulator, as bench:seed[:parameter=value]
 FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2 axis_tx:3 \
@@ -79,10 +80,12 @@ FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2
 
 # Proofs run side by side and the harness testbenches after them. A proof that
 # fails, errs or is left undecided fails the target, as does a failed run.
-# The adder proofs must match the sizes that the elaborated design uses.
+# The adder proofs must match the sizes that the elaborated design uses, and
+# the Farrow proof reads its reference from the history.
 formal:
 	@mkdir -p build/formal
 	@$(PYTHON) formal/adder_sizes.py || { echo "FAIL adder_sums (sizes)"; exit 1; }
+	@$(PYTHON) formal/farrow_prev.py || { echo "FAIL farrow_retime (previous source)"; exit 1; }
 	@for proof in $(FORMAL_PROOFS); do \
 	  ( timeout 3000 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
 	    echo $$? > build/formal/$$proof.rc ) & \

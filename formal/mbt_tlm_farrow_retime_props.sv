@@ -92,16 +92,14 @@ module mbt_tlm_farrow_retime_props
     if (valid) shown_q <= 1'b1;
   end
 
-  // Input rules, those of the unit's own assertions. No start comes before
-  // the first coefficients, whose registers power up unset in both versions.
+  // Input rules of two of the unit's own assertions. No start comes before
+  // the first coefficients either, because their registers have no reset and
+  // power up to different values in the two versions.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (!start_i || coefficients_q);
       if (NO_START_IN_COMBINE) assume (!(start_i && combine_q));
-      if (ONE_AT_A_TIME) begin
-        assume (!start_i || pass_q == '0);
-        assume (!load_i || (pass_q == '0 && !start_i));
-      end
+      if (ONE_AT_A_TIME) assume (!start_i || pass_q == '0);
     end
   end
 
@@ -210,7 +208,8 @@ module mbt_tlm_farrow_retime_props
   always @(posedge clk_i) begin
     if (started_q && rst_ni) begin
       cover (valid && sat);
-      cover (valid && shown_q && data != '0);
+      cover (valid && !sat && data.re != '0 && data.im != '0);
+      cover (valid && shown_q);
     end
   end
 

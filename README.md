@@ -411,7 +411,7 @@ Beacon receiver: design
 Telemetry demodulator: timing
 
 - `make synth-tlm` meets 600 MHz with +39.1 ps; the record builder's drop counter (39.1 ps), the timing NCO's `mu_q` (42.4 ps in an earlier run) and the shared halfband RAM read (59.0 ps) are the thinnest paths, and one run does not settle their margins.
-- The Farrow's multiplier operand is now loaded a clock early from registers; that it equals the old select rests on the unit benches and on the assertion that no start comes while a combine runs, because an equivalence proof of old and new did not finish.
+- The Farrow's multiplier operand is now loaded a clock early from registers. `make formal` proves the unit equal to the old select at its ports (`formal/farrow_retime.sby`), but only under the unit's own input rules: no start while a pass runs or in the clock after a load, and none before the first coefficients. Without either of the first two the versions differ, so those assertions must hold in the timing unit.
 - The demodulator has not been laid out, proved equal to its netlist or run at gate level.
 - Three places exceed the 24-bit adder rule and pass synthesis: the timing unit's 44-bit negation in front of its slip adder, the band-edge detector's 48-bit error shift and the AGC's 48-bit input to the shared log2.
 
