@@ -80,12 +80,10 @@ FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2
 
 # Proofs run side by side and the harness testbenches after them. A proof that
 # fails, errs or is left undecided fails the target, as does a failed run.
-# The adder proofs must match the sizes that the elaborated design uses, and
-# the Farrow proof reads its reference from the history.
+# The adder proofs must match the sizes that the elaborated design uses.
 formal:
 	@mkdir -p build/formal
 	@$(PYTHON) formal/adder_sizes.py || { echo "FAIL adder_sums (sizes)"; exit 1; }
-	@$(PYTHON) formal/farrow_prev.py || { echo "FAIL farrow_retime (previous source)"; exit 1; }
 	@for proof in $(FORMAL_PROOFS); do \
 	  ( timeout 3000 sby -f --prefix build/formal/$$proof formal/$$proof.sby > build/formal/$$proof.log 2>&1; \
 	    echo $$? > build/formal/$$proof.rc ) & \

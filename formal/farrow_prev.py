@@ -17,7 +17,7 @@ RETIMING = "9b3215f284052de7263548dd50b7eb1120e6f577"
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default="build/formal/mbt_tlm_farrow_prev.sv",
+    parser.add_argument("--out", default="formal/mbt_tlm_farrow_prev.sv",
                         help="file to write, relative to the top of the repository")
     args = parser.parse_args()
 

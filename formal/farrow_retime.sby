@@ -38,5 +38,5 @@ rtl/frontend/mbt_carry_save_mult.sv
 rtl/common/mbt_round_sat.sv
 rtl/tlm_common/mbt_tlm_pkg.sv
 rtl/tlm_sync/mbt_tlm_farrow.sv
-build/formal/mbt_tlm_farrow_prev.sv
+formal/mbt_tlm_farrow_prev.sv
 formal/mbt_tlm_farrow_retime_props.sv
