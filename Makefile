@@ -68,7 +68,8 @@ test-long:
 	$(PYTHON) dv/run.py tlm_demod_long --timeout 36000
 	$(PYTHON) dv/run.py tlm_top_long
 
-FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo
+FORMAL_PROOFS := fifo_order axis_stream record_stream sequencer_holdover adder_sums tlm_symbol_fifo \
+    farrow_retime
 
 # Harness testbenches in the simulator, as bench:seed[:parameter=value]
 FORMAL_SIM_RUNS := record_fifo:1 record_fifo:2 record_fifo:3 axis_tx:1 axis_tx:2 axis_tx:3 \
