@@ -1,7 +1,6 @@
 """Queue, admission and drop count of the record builder, clock by clock, for the drop tests."""
 
 from collections import defaultdict
-from itertools import product
 
 from mbt_model import records as model
 
@@ -17,46 +16,6 @@ SHOWN = 12
 
 class Undecided(Exception):
     """The stimulus leaves the outcome to timing that the description does not give."""
-
-
-# When the place of an admitted entry is free for arriving triggers: in its admission clock,
-# in the clock after, in the clock of its last write, or in the clock after that
-ADMITTED_PLACE = ("admission", "next", "last write", "after writes")
-
-
-class Timing:
-    """The choices that the description leaves to the design.
-
-    The clocks of a lone record are given: trigger, input register, queue, admission. Not
-    given are when a taken entry frees its queue place for the triggers reaching the queue,
-    and whether the builder idles for a clock after a refused record or after the last write
-    of an admitted one before it asks for the next. We model every combination and pass a
-    run that matches one of them in full.
-    """
-
-    def __init__(self, admitted_place, refused_place, refuse_gap, admit_gap):
-        self.admitted_place = admitted_place
-        self.refused_place = refused_place
-        self.refuse_gap = refuse_gap
-        self.admit_gap = admit_gap
-
-    def frees(self, clock, duration):
-        """Clock from which the place of an entry taken in clock is free."""
-        if duration is None:
-            return clock + self.refused_place
-        return clock + {"admission": 0, "next": 1, "last write": duration,
-                        "after writes": duration + 1}[self.admitted_place]
-
-    def __str__(self):
-        refused = "its refusal clock" if self.refused_place == 0 else "the clock after"
-        return (f"queue place of an admitted entry free from its {self.admitted_place} clock "
-                f"and of a refused one from {refused}, next request "
-                f"{1 + self.refuse_gap} clock(s) after a refusal and "
-                f"{1 + self.admit_gap} after the last write")
-
-
-TIMINGS = [Timing(*choice)
-           for choice in product(ADMITTED_PLACE, (0, 1), (0, 1), (0, 1))]
 
 
 def stall_phases(levels, stop):
@@ -143,7 +102,7 @@ class Fifo:
         return beats
 
 
-def run(entries, phases, timing, stretch, start, stop):
+def run(entries, phases, stretch, start, stop):
     """Admitted records with their DROPPED, the clocks with a drop, and counts of the cases."""
     arrivals = defaultdict(list)
     for entry in entries:
@@ -168,10 +127,8 @@ def run(entries, phases, timing, stretch, start, stop):
         if queue and clock >= next_request:
             head = queue.pop(0)
             duration = fifo.admit(clock, head["beats"])
-            taken.append(timing.frees(clock, duration))
             if duration is None:
                 refused = 1
-                next_request = clock + 1 + timing.refuse_gap
                 last_admitted = False
             else:
                 admitting = True
@@ -179,8 +136,13 @@ def run(entries, phases, timing, stretch, start, stop):
                     cases["back_to_back"] += 1
                 admitted.append({"entry": head, "dropped": count, "raw": raw, "clock": clock})
                 count = raw = 0
-                next_request = clock + duration + 1 + timing.admit_gap
                 last_admitted = True
+
+            # The place stays taken up to the clock the entry leaves, its refusal clock or the
+            # clock of its last write, and the next entry asks in the clock after that.
+            leaves = clock if duration is None else clock + duration
+            taken.append(leaves + 1)
+            next_request = leaves + 1
 
         # triggers from the input register
         arriving = arrivals.get(clock, [])
@@ -264,48 +226,33 @@ def signature(outcome):
 
 
 def check(entries, levels, start, stop, records, pulses):
-    """Lines to print, the error lines, and the counted cases of the matching timing."""
+    """Lines to print, the error lines, and the counted cases."""
     for entry in entries:
         entry["beats"] = len(model.record(entry["kind"], entry["fields"], entry["state"],
                                           entry["time"], entry["late"], 0, 0, False))
     phases = stall_phases(levels, stop)
     end = stop + 1000
-    report = []
-    results = []
-    for timing in TIMINGS:
-        try:
-            outcome = run(entries, phases, timing, 1, start, end)
-            admitted, drop_clocks, cases = outcome
-            problems = differences(admitted, drop_clocks, records, pulses)
-            # RAM sharing with the sink ready may stretch writes up to twice
-            if not problems and signature(run(entries, phases, timing, 2, start, end)) \
-                    != signature(outcome):
-                results.append((timing, None, ["undecided: outcome depends on RAM sharing"]))
-                continue
-        except Undecided as reason:
-            results.append((timing, None, [f"undecided: {reason}"]))
-            continue
-        results.append((timing, cases, problems))
+    try:
+        outcome = run(entries, phases, 1, start, end)
+        admitted, drop_clocks, cases = outcome
+        problems = differences(admitted, drop_clocks, records, pulses)
 
-    matching = [(timing, cases) for timing, cases, problems in results if not problems]
-    if matching:
-        for timing, _ in matching:
-            report.append(f"DROPS match the model with {timing}")
-        cases = matching[0][1]
-        report.append(
-            f"DROPS {len(records)} records, drops in the admission clock {cases['admission_clock']}"
-            f" times, in a refusal clock {cases['refusal_clock']}, in the clock before an "
-            f"admission {cases['clock_before']}, after one {cases['clock_after']}, "
-            f"{cases['back_to_back']} direct admissions with drops between, "
-            f"{cases['saturated']} saturated reports, {cases['restarts']} restarts after one")
-        return report, [], cases
+        # RAM sharing with the sink ready may stretch writes up to twice
+        if not problems and signature(run(entries, phases, 2, start, end)) != signature(outcome):
+            return [], ["drop model undecided: outcome depends on RAM sharing"], None
+    except Undecided as reason:
+        return [], [f"drop model undecided: {reason}"], None
 
-    decided = [(t, c, p) for t, c, p in results if c is not None]
-    if not decided:
-        return report, [f"no timing decides the run: {results[0][2][0]}"], None
-    timing, _, problems = min(decided, key=lambda r: len(r[2]))
-    errors = [f"drop model ({timing}), closest of {len(decided)} timings: {problem}"
-              for problem in problems[:SHOWN]]
-    if len(problems) > SHOWN:
-        errors.append(f"{len(problems) - SHOWN} more differences")
-    return report, errors, None
+    if problems:
+        errors = [f"drop model: {problem}" for problem in problems[:SHOWN]]
+        if len(problems) > SHOWN:
+            errors.append(f"{len(problems) - SHOWN} more differences")
+        return [], errors, None
+
+    report = [
+        f"DROPS match the model: {len(records)} records, drops in the admission clock "
+        f"{cases['admission_clock']} times, in a refusal clock {cases['refusal_clock']}, in the "
+        f"clock before an admission {cases['clock_before']}, after one {cases['clock_after']}, "
+        f"{cases['back_to_back']} direct admissions with drops between, "
+        f"{cases['saturated']} saturated reports, {cases['restarts']} restarts after one"]
+    return report, [], cases

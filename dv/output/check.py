@@ -194,7 +194,7 @@ def main():
         trailing = len(entries) - position if final else 0
 
         # A trigger dropped at the queue is reported on the next admission, which can be up to
-        # four records ahead of the place it would have had in the stream. A record refused by
+        # three records ahead of the place it would have had in the stream. A record refused by
         # the FIFO is reported on the very next record. Triggers after the last record on the
         # stream count as missing after it, since records that were queued ahead of them may
         # have reported them.
@@ -212,7 +212,7 @@ def main():
         else:
             for index, count in enumerate(reported):
                 total_reported += count
-                ahead = cumulative_skipped[min(index + 4, len(cumulative_skipped) - 1)]
+                ahead = cumulative_skipped[min(index + 3, len(cumulative_skipped) - 1)]
                 if not cumulative_skipped[index] <= total_reported <= ahead:
                     fail(f"epoch {number} record {index}: {total_reported} drops reported so "
                          f"far, {cumulative_skipped[index]} records missing before it")
