@@ -43,7 +43,6 @@ module mbt_record_builder
   localparam int unsigned TagW = SET_INDEX_W - SlotW;
   localparam int unsigned DropW = 16;
   localparam int unsigned MaxDrops = 5;
-  localparam int unsigned DropChoices = 8;
 
   // Source order inside one clock
   localparam int unsigned SrcTransition = 0;
@@ -119,16 +118,19 @@ module mbt_record_builder
   logic       [         2:0] beat_q;
   logic       [        15:0] sequence_q;
   logic       [   DropW-1:0] drop_count_q;
+  logic       [         2:0] drops_q;
+  logic                      admitted_q;
   logic                      reject_seen_q;
   logic       [        15:0] header_sequence_q;
   logic       [   DropW-1:0] header_dropped_q;
   logic                      header_reject_q;
   logic                      admitted;
   logic                      refused_admit;
-  logic       [   DropW-1:0] kept_next         [DropChoices];
   logic       [         2:0] queue_drops;
-  logic       [   DropW-1:0] drop_count_d;
   logic       [         2:0] drops_now;
+  logic       [   DropW-1:0] drop_sum;
+  logic                      drop_carry;
+  logic       [   DropW-1:0] drop_count;
   logic       [        63:0] header_beat;
   logic       [        63:0] time_beat;
 
@@ -364,45 +366,44 @@ module mbt_record_builder
   assign queue_drops = 3'(refused[0]) + 3'(refused[1]) + 3'(refused[2]) + 3'(refused[3]);
   assign drops_now   = queue_drops + 3'(refused_admit);
 
-  // The kept count plus every possible number of drops is formed from the
-  // register alone. The queue drops then pick a sum, and the admission result,
-  // which comes last through the FIFO's room check on the head record, only
-  // chooses between that sum, the next one and a restart from the queue drops.
-  always_comb begin
-    for (int k = 0; k < DropChoices; k++) begin
-      logic [DropW:0] sum;
-      sum          = {1'b0, drop_count_q} + (DropW + 1)'(k);
-      kept_next[k] = sum[DropW] ? '1 : sum[DropW-1:0];
-    end
-  end
+  // The admission result comes late, after the FIFO's room compare, so the
+  // drops and the admission of each clock are registered and reach the count
+  // one clock later. drop_count holds every drop up to the previous clock,
+  // which is the value an admission puts in its header.
+  mbt_prefix_add #(
+      .WIDTH(DropW)
+  ) u_drop_add (
+      .a_i    (drop_count_q),
+      .b_i    (DropW'(drops_q)),
+      .carry_i(1'b0),
+      .sum_o  (drop_sum),
+      .carry_o(drop_carry)
+  );
 
-  always_comb begin
-    if (admitted) begin
-      drop_count_d = DropW'(queue_drops);
-    end else if (refused_admit) begin
-      drop_count_d = kept_next[queue_drops+3'd1];
-    end else begin
-      drop_count_d = kept_next[queue_drops];
-    end
-  end
+  // An admission restarts the count from the queue drops of its own clock
+  assign drop_count = admitted_q ? DropW'(drops_q) : (drop_carry ? '1 : drop_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sequence_q        <= '0;
       drop_count_q      <= '0;
+      drops_q           <= '0;
+      admitted_q        <= 1'b0;
       reject_seen_q     <= 1'b0;
       header_sequence_q <= '0;
       header_dropped_q  <= '0;
       header_reject_q   <= 1'b0;
       record_drop_o     <= 1'b0;
     end else begin
-      drop_count_q  <= drop_count_d;
+      drop_count_q  <= drop_count;
+      drops_q       <= drops_now;
+      admitted_q    <= admitted;
       reject_seen_q <= pps_reject_q || (reject_seen_q && !admitted);
       record_drop_o <= (drops_now != '0);
       if (admitted) begin
         sequence_q        <= sequence_q + 1'b1;
         header_sequence_q <= sequence_q;
-        header_dropped_q  <= drop_count_q;
+        header_dropped_q  <= drop_count;
         header_reject_q   <= reject_seen_q;
       end
     end
@@ -453,6 +454,12 @@ module mbt_record_builder
   };
 
   // Checks
+  function automatic logic [DropW-1:0] count_after(logic [DropW-1:0] count, logic [2:0] drops);
+    logic [DropW:0] sum;
+    sum = (DropW + 1)'(count) + (DropW + 1)'(drops);
+    return sum[DropW] ? '1 : sum[DropW-1:0];
+  endfunction
+
   `MBT_ASSERT(queue_bound_a, count_q <= (QueueW + 1)'(QueueDepth), clk_i, rst_ni)
   `MBT_ASSERT(no_admit_while_writing_a, writing_q |-> !admit_req_o, clk_i, rst_ni)
   `MBT_ASSERT(writing_has_head_a, writing_q |-> count_q != '0, clk_i, rst_ni)
@@ -464,7 +471,11 @@ module mbt_record_builder
   `MBT_ASSERT(write_hold_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_data_o), clk_i,
               rst_ni)
   `MBT_ASSERT(drops_bounded_a, drops_now <= 3'(MaxDrops), clk_i, rst_ni)
-  `MBT_ASSERT(drop_counted_a, (|refused) |=> drop_count_q != '0, clk_i, rst_ni)
+  `MBT_ASSERT(drop_counted_a, (|refused) |=> drop_count != '0, clk_i, rst_ni)
+  `MBT_ASSERT(refusal_counted_a, refused_admit |=> drop_count != '0, clk_i, rst_ni)
+  `MBT_ASSERT(count_restart_a, admitted |=> drop_count == DropW'($past(queue_drops)), clk_i, rst_ni)
+  `MBT_ASSERT(count_step_a, !admitted |=> drop_count == count_after($past(drop_count), $past(
+              drops_now)), clk_i, rst_ni)
   `MBT_ASSERT_KNOWN(write_known_a, wr_valid_o ? wr_data_o : '0, clk_i, rst_ni)
   `MBT_COVER(burst_c, trigger[SrcTransition] && trigger[SrcAcq], clk_i, rst_ni)
   `MBT_COVER(queue_full_c, |refused, clk_i, rst_ni)
