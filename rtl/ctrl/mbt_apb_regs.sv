@@ -165,12 +165,18 @@ module mbt_apb_regs
   logic     [         11:0] paddr_q;
   logic     [         31:0] pwdata_q;
   logic     [          3:0] pstrb_q;
+  logic                     cic_addressed_q;
+  logic                     dec_addressed_q;
 
+  // The two addresses of the COMMIT check's R x D are compared here as well,
+  // so that its operands start at a register
   always_ff @(posedge clk_i) begin
-    pwrite_q <= pwrite_i;
-    paddr_q  <= paddr_i;
-    pwdata_q <= pwdata_i;
-    pstrb_q  <= pstrb_i;
+    pwrite_q        <= pwrite_i;
+    paddr_q         <= paddr_i;
+    pwdata_q        <= pwdata_i;
+    pstrb_q         <= pstrb_i;
+    cic_addressed_q <= paddr_i[11:2] == ADDR_FE_CIC[11:2];
+    dec_addressed_q <= paddr_i[11:2] == ADDR_DEC_CFG[11:2];
   end
 
   assign addr = {paddr_q[11:2], 2'b00};
@@ -439,6 +445,11 @@ module mbt_apb_regs
       .strobed_i        (pstrb_q != '0),
       .addr_i           (addr),
       .write_word_i     (write_word),
+      .bus_write_i      (access && pwrite_q),
+      .cic_addressed_i  (cic_addressed_q),
+      .dec_addressed_i  (dec_addressed_q),
+      .write_data_i     (pwdata_q[11:0]),
+      .write_strobe_i   (pstrb_q[1:0]),
       .coef_hit_i       (coef_hit),
       .coef_index_i     (coef_index),
       .commit_request_i (commit_request),

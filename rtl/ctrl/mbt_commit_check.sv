@@ -29,9 +29,10 @@ module mbt_commit_check
     input freq_t                   limit_lo_i,
     input freq_t                   limit_hi_i,
 
-    // Next shadow values for the output-rate product
-    input logic [CIC_RATIO_W-1:0] cic_ratio_next_i,
-    input logic [FIR_DECIM_W-1:0] fir_decim_next_i,
+    // Ratio or decimation write and next shadow values for the output-rate product
+    input logic                   operand_write_i,
+    input logic [CIC_RATIO_W-1:0] ratio_written_i,
+    input logic [FIR_DECIM_W-1:0] decim_written_i,
     input logic [ HB_COUNT_W-1:0] hb_count_next_i,
     input logic [     DUMP_W-1:0] dump_length_next_i,
 
@@ -261,6 +262,12 @@ module mbt_commit_check
   logic [    DUMP_W-1:0] dump_q;
   logic [HB_COUNT_W-1:0] out_hb_q;
   logic [    DUMP_W-1:0] dump_next;
+  logic [      RD_W-1:0] rd_next;
+
+  // rd_q always holds R x D of the present shadow values, so it is kept
+  // unless a write changes R or D. The product of the written values starts
+  // from registers, and the late bus write only enables the register.
+  assign rd_next = operand_write_i ? RD_W'(ratio_written_i) * RD_W'(decim_written_i) : rd_q;
 
   assign dump_next = (dump_length_next_i == '0) ? DUMP_W'(1) : dump_length_next_i;
 
@@ -270,7 +277,7 @@ module mbt_commit_check
       dump_q   <= RESET_DUMP;
       out_hb_q <= HB_COUNT_W'(RESET_HB_COUNT);
     end else begin
-      rd_q     <= RD_W'(cic_ratio_next_i) * RD_W'(fir_decim_next_i);
+      rd_q     <= rd_next;
       dump_q   <= dump_next;
       out_hb_q <= hb_count_next_i;
     end
@@ -467,5 +474,6 @@ module mbt_commit_check
   end
 
   `MBT_ASSERT_KNOWN(fail_known_a, fail_o, clk_i, rst_ni)
+  `MBT_ASSERT(rd_product_a, rd_q == RD_W'(cic_ratio_i) * RD_W'(fir_decim_i), clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,11 @@ module mbt_reg_config
     input logic        strobed_i,
     input logic [11:0] addr_i,
     input logic [31:0] write_word_i,
+    input logic        bus_write_i,
+    input logic        cic_addressed_i,
+    input logic        dec_addressed_i,
+    input logic [11:0] write_data_i,
+    input logic [ 1:0] write_strobe_i,
     input logic        coef_hit_i,
     input logic [ 5:0] coef_index_i,
     input logic        commit_request_i,
@@ -383,6 +388,34 @@ module mbt_reg_config
   // -------------------------------------------------------------------------
   // Commit checks
   // -------------------------------------------------------------------------
+  // The check's R x D takes the ratio and decimation that a write to the
+  // present address would leave. They are formed from registers alone (the
+  // bus copies, their address compares and the shadow), because write_word
+  // comes through the read mux and leaves no time for the product. The
+  // write itself is decoded from the bus write and the address, since the
+  // map decode in write_en is as deep as the read mux. Both registers are
+  // mapped and writable, so the shadow takes the same values.
+  logic                   operand_write;
+  logic [           11:0] write_mask;
+  logic [CIC_RATIO_W-1:0] ratio_written;
+  logic [FIR_DECIM_W-1:0] decim_written;
+
+  assign operand_write = bus_write_i && (cic_addressed_i || dec_addressed_i);
+  assign write_mask = {{4{write_strobe_i[1]}}, {8{write_strobe_i[0]}}};
+
+  always_comb begin
+    ratio_written = fe_shadow_q.cic_ratio;
+    decim_written = dec_shadow_q.fir_decim;
+    if (cic_addressed_i) begin
+      ratio_written = (fe_shadow_q.cic_ratio & ~write_mask[CIC_RATIO_W-1:0]) |
+          (write_data_i[CIC_RATIO_W-1:0] & write_mask[CIC_RATIO_W-1:0]);
+    end
+    if (dec_addressed_i) begin
+      decim_written = (dec_shadow_q.fir_decim & ~write_mask[11:8]) |
+          (write_data_i[11:8] & write_mask[11:8]);
+    end
+  end
+
   mbt_commit_check #(
       .RESET_RATIO_DECIM(int'(RESET_CIC_RATIO) * int'(RESET_FIR_DECIM)),
       .RESET_HB_COUNT   (int'(RESET_HB_COUNT)),
@@ -403,8 +436,9 @@ module mbt_reg_config
       .cic_shift_i           (fe_shadow_q.cic_shift),
       .limit_lo_i            (fe_shadow_q.limit_lo),
       .limit_hi_i            (fe_shadow_q.limit_hi),
-      .cic_ratio_next_i      (fe_shadow_d.cic_ratio),
-      .fir_decim_next_i      (dec_shadow_d.fir_decim),
+      .operand_write_i       (operand_write),
+      .ratio_written_i       (ratio_written),
+      .decim_written_i       (decim_written),
       .hb_count_next_i       (dec_shadow_d.hb_count),
       .dump_length_next_i    (dump_shadow_d),
       .sub_log2_i            (cn0_shadow_q.sub_log2),
@@ -565,5 +599,14 @@ module mbt_reg_config
                                       (dec_active_q) && $stable(acq_active_q) && $stable
                                       (live_pending_q) && $stable(active_q)), clk_i, rst_ni)
   `MBT_ASSERT(commit_only_when_legal_a, commit_ok |-> check_fail_q == '0, clk_i, rst_ni)
+
+  // The check's operands agree with the shadow writes
+  `MBT_ASSERT(operand_addresses_a, cic_addressed_i == (addr == ADDR_FE_CIC) &&
+              dec_addressed_i == (addr == ADDR_DEC_CFG), clk_i, rst_ni)
+  `MBT_ASSERT(operand_write_mapped_a, operand_write |-> write_en, clk_i, rst_ni)
+  `MBT_ASSERT(operands_written_a, operand_write |-> fe_shadow_d.cic_ratio == ratio_written &&
+              dec_shadow_d.fir_decim == decim_written, clk_i, rst_ni)
+  `MBT_ASSERT(operands_kept_a, !operand_write |-> fe_shadow_d.cic_ratio == fe_shadow_q.cic_ratio &&
+              dec_shadow_d.fir_decim == dec_shadow_q.fir_decim, clk_i, rst_ni)
 
 endmodule
