@@ -231,7 +231,9 @@ COMMIT are held as pending and copied to the active set by the first boundary
 in a clock after the COMMIT access clock. While the sequencer is in IDLE, and
 for a restart commit, there is no loop to disturb, so the pending live set is
 copied in the clock after the COMMIT access clock without waiting for a
-boundary. A restart commit that changes the nominal frequency therefore starts
+boundary. The units then see the live-class fields in the second clock after
+the COMMIT access clock, one clock after the restart-class fields. A restart
+commit that changes the nominal frequency therefore starts
 the new search from the new value. If a second COMMIT is accepted before the
 pending set was applied, it replaces the pending set whole, so the units never
 see a mix of two commits. ``STATUS.LIVE_PENDING`` is high while a live set
