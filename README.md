@@ -15,13 +15,12 @@ makes an edge, a COMMIT in IDLE loads the NCO within the limits it commits,
 the AGC gain stays inside the range the gain application can take, the C/N0
 result keeps the bandwidth constant of its own interval, and a loop write held
 exactly at a tracking limit loses its rate, so the NCO never passes the limit.
-The reset and PPS ports of every unit are now timed in layout. The C/N0 estimator now forms its square over three clocks,
-so its result comes 34 clocks after the interval's last tick. The units were
-laid out, proved equal to their RTL after layout and run at gate level on
-commit 98a87f8, whose receiver RTL differs from this tree only in that
-square. Those runs were not repeated on this tree, and synthesis of the whole
-design on commit 3043ee1 misses 600 MHz by 9.6 ps on the record builder's
-drop counter (see the known issues). The
+The reset and PPS ports of every unit are timed in layout. The C/N0
+estimator forms its square over three clocks, so its result comes 34 clocks
+after the interval's last tick, and the record builder's drop count and the
+COMMIT check's R x D product start from registers. Whole-design synthesis, layout of every
+unit at both corners, the equivalence checks and the gate-level run were made
+on commit d0542fd, whose RTL is that of this tree, and all met or passed. The
 repository also holds a second block on the same chip and clock, the BPSK/QPSK
 telemetry demodulator `mbt_tlm_top`, described in its own section below. The
 demodulator is not part of the receiver's release.
@@ -120,10 +119,8 @@ are in `doc/interface.rst`.
 
 ## Measured results
 
-Layout, the equivalence checks and the gate-level run were made on commit
-98a87f8, whose receiver RTL differs from this tree only in the C/N0
-estimator's square, now over three clocks. Whole-design synthesis was made on
-commit 3043ee1, whose receiver RTL is that of this tree. The unit-bench and
+Whole-design synthesis, layout, the equivalence checks and the gate-level
+run were made on commit d0542fd, whose RTL is that of this tree. The unit-bench and
 `make test-long` figures were measured on the RTL of release 1.0 (commit
 9d36f20) and were not measured again. We expect the corrections since then
 to leave them as they are, because each acts only at a setting or an event
@@ -145,15 +142,15 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
 | Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
-| 90% of lines and branches in every unit | every unit of both blocks 96.3% of lines and 96.9% of branches or more; both blocks together 99.3% of lines and 98.5% of branches | `make coverage` |
+| 90% of lines and branches in every unit | every unit of both blocks 96.3% of lines and 96.7% of branches or more; both blocks together 99.3% of lines and 98.4% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
 | Planted faults killed or proved equivalent | 31 faults of eight units: 28 killed, M40 and M45 proved equivalent in the same run, M30 waived with its reason | `make mutants` |
-| Proofs | all six proofs pass (the adders and carry-save trees at every size the design uses, the record FIFO, the stream transmitter, the joined FIFO and stream to depth 18, the sequencer bound and the demodulator's symbol FIFO), and every harness's concurrent assertions pass in the simulator | `make formal` |
-| 600 MHz at the slow corner, whole design | miss (commit 3043ee1): worst setup slack -9.6 ps, total -42.6 ps, on the record builder's drop counter; 281,426 cells, 52,273 um2, no latch, 11 endpoints under 40 ps. The C/N0 square, the miss of the run before, is no longer among them | `make synth` |
-| 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC) | `make pnr` |
-| Routed netlist equal to its RTL | every unit proved | `make equiv` |
-| Netlist from unknown register values leaves reset with every control output known | passes | `make gl` |
-| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock, 6,951,542 stream cycles with every check of the top bench and the model (36 checks, no error; NCO in lock within 14.3 Hz of the carrier, mean -2.2 Hz against a tolerance of 23.3 Hz), about 55 minutes of wall time beside a CI run | `make gl` |
+| Proofs | all seven proofs pass (the adders and carry-save trees at every size the receiver uses, the record FIFO, the stream transmitter, the joined FIFO and stream to depth 18, the sequencer bound, the demodulator's symbol FIFO and its Farrow interpolator against the version before its operand retiming), and every harness's concurrent assertions pass in the simulator | `make formal` |
+| 600 MHz at the slow corner, whole design | met (commit d0542fd): worst setup slack +59.4 ps, no negative slack, 281,630 cells, 52,291 um2, no latch, no register endpoint under 40 ps | `make synth` |
+| 600 MHz after layout, unit by unit, slow and fast corners, with separate minimum and maximum delays on every port | every unit meets setup, hold, recovery and removal at both corners, every net routed, no DRC violation; smallest margins 56.1 ps setup (u_frontend, WC), 3.4 ps hold (u_meas, BC) and 25.5 ps removal (u_sequencer, BC), on commit d0542fd | `make pnr` |
+| Routed netlist equal to its RTL | every unit proved, on commit d0542fd | `make equiv` |
+| Netlist from unknown register values leaves reset with every control output known | passes, on commit d0542fd | `make gl` |
+| Main path on the synthesized netlist | `main_lock_centre` passes: search, verification, FLL and PLL lock, 6,951,542 stream cycles with every check of the top bench and the model (36 checks, no error; NCO in lock within 14.3 Hz of the carrier, mean -2.2 Hz against a tolerance of 23.3 Hz), on commit d0542fd, about 69 minutes of wall time beside a CI run | `make gl` |
 
 The layout figures per unit (cells, area, utilization, slack at each corner,
 DRC count) are in `tools/README.rst`. The whole design is about 280,000 cells,
@@ -264,7 +261,7 @@ own bench; the known issues list the long runs that were not run.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Implementation loss at most 0.5 dB at BER 1e-3, roll-off 0.35, 100 ppm symbol-rate offset, carrier Rs/32 off at the start | BPSK 0.12 dB (95% interval -0.02 to 0.26 dB) over 128,576 bits; QPSK 0.34 dB (0.21 to 0.47 dB) over 125,440 bits; both at Eb/N0 = 6.79 dB with no cycle or symbol slip. The CI run of QPSK over 12,096 bits gives 0.48 dB (0.06 to 0.89 dB) | `make test-long` (`ber_bpsk_1e3_150k`, `ber_qpsk_1e3_75k`), `make test-tlm_demod` |
+| Implementation loss at most 0.5 dB at BER 1e-3, roll-off 0.35, 100 ppm symbol-rate offset, carrier Rs/32 off at the start | BPSK 0.12 dB (95% interval -0.02 to 0.26 dB) over 128,576 bits; QPSK 0.33 dB (0.19 to 0.47 dB) over 108,864 bits; both at Eb/N0 = 6.79 dB with no cycle or symbol slip, on commit 9c6b223, whose demodulator RTL differs from this tree's only in a comment. The CI run of QPSK over 63,616 bits gives 0.14 dB (-0.06 to 0.34 dB); the 10,000-symbol run cannot decide the target (see known issues) | `make test-long` (`ber_bpsk_1e3_150k`, `ber_qpsk_1e3_75k`), `make test-tlm_demod` (`ber_qpsk_1e3_40k`) |
 | Same at BER 1e-5 | not run (see known issues) | `make test-long` |
 | From up to Rs/16 off and a random symbol phase at Eb/N0 = 4 dB, lock within 5,000 symbols in 95 of 100 seeds | miss: 10 of 20 seeds (`acq_20_runs`); a carrier exactly between two sweep steps does not reach TRACK (`acq_between_steps`); the 100-seed run was not run | `make test-long` |
 | No lock at a wrong frequency with the carrier Rs/M or Rs/2M off | BPSK Rs/2 and Rs/4, QPSK Rs/4 and Rs/8, from the prediction and forced into LOCK there: every run ends at the true carrier (within 0.022 Rs) or out of TRACK | `make test-long`, `make test-tlm_demod` (`false_bpsk_rs2_forced`) |
@@ -273,7 +270,7 @@ own bench; the known issues list the long runs that were not run.
 | Es/N0 estimate within 0.5 dB from 3 to 15 dB | demodulator bench, mean error -0.35, -0.20, -0.25, +0.03 and -0.28 dB at 3, 6, 9, 12 and 15 dB, worst single block 0.70 dB at 3 dB; carrier bench per block within 0.28 dB at 3, 8 and 15 dB | `make test-long` (`esn0_3` to `esn0_15`), `make test-tlm_carrier` |
 | Noise alone: no TRACK | none over 3,968 symbols; the 10^6-symbol run was not run | `make test-tlm_demod` |
 | Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` |
-| 600 MHz at the slow corner | met: worst setup slack +39.1 ps, no negative slack, 227,626 cells, 41,433 um2, no latch, one endpoint under 40 ps (the record builder's drop counter), on a commit whose RTL is that of this tree | `make synth-tlm` |
+| 600 MHz at the slow corner | met (commit d0542fd): worst setup slack +39.1 ps, no negative slack, 227,626 cells, 41,433 um2, no latch, one endpoint under 40 ps (the record builder's drop counter) | `make synth-tlm` |
 | Planted faults | 30 faults of five units: 24 killed, M50, M52, M59, M61 and M72 proved equivalent, M69 waived with its reason | `make mutants` |
 | Symbol FIFO: nothing lost or repeated through the reservation and the late header, bounded open packet | both proved unbounded at depth 8 and N of at most 9 | `make formal` |
 
@@ -317,7 +314,7 @@ branch coverage of the RTL per unit and for the whole design, and the cover
 points of the verification plan, from the run of `make test` on the same
 commit (or runs the tests itself).
 `make formal` checks that the adder proofs list every adder and carry-save
-tree size that the design uses, runs the six proofs of `formal/` and then
+tree size that the receiver uses, runs the seven proofs of `formal/` and then
 every proof harness's concurrent assertions in the simulator. `make mutants`
 runs the planted-fault table (`dv/mutants/mutants.tsv`, which holds
 deliberate test bugs applied to copies) with the equivalence proofs of the
@@ -345,14 +342,14 @@ Each line names a miss, a failing test kept in the suite (`known-fail` in its
 
 Beacon receiver: timing and layout
 
-- `make synth` of commit 3043ee1 misses 600 MHz by -9.6 ps (total -42.6 ps) on the record builder's 16-bit saturating drop counter (`drop_count_q` to `drop_count_q`), a path unchanged since the release, and the COMMIT check's `rd_q` has only 7.4 ps. The C/N0 square that missed by -12.1 ps before now has 288 ps or more in a flattened unit run. A restructured drop counter and COMMIT product met the clock with +57.0 ps in one run, but their tests did not finish in time, so they are not in this tree. The netlist timing uses ideal clocks and fan-out wire estimates before any repair.
-- Layout, the equivalence checks and the gate-level run were not repeated after the C/N0 square changed (`make pnr`, `make equiv`, `make gl`); their figures are those of commit 98a87f8.
+- The netlist timing of `make synth` uses ideal clocks and fan-out wire estimates before any repair.
+- The retimed drop count and COMMIT product are not proved equal to their old forms (a proof of the old against the new builder was left undecided). The output bench's 16 tests gave the same port logs on both builders, the new assertions (`count_step_a`, `count_restart_a`, `rd_product_a`) state the old rules, and the top bench's register and record tests pass.
 - Synthesis draws the cells anew after any edit, and unchanged paths moved by up to 100 ps between whole-design runs, so the margin of any one path is not settled by one run.
 - The units are laid out alone, so the wiring between them and the top-level clock and reset trees are not laid out; the SDC port budgets stand in for the neighbours.
-- Smallest layout margins (`make pnr`, commit 98a87f8): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 25.7 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
+- Smallest layout margins (`make pnr`, commit d0542fd): setup 56.1 ps (u_frontend, WC), hold 3.4 ps (u_meas, BC) and 4.4 ps (u_agc, BC), removal 25.5 ps (u_sequencer, BC) and 25.7 ps (u_nco_steer, BC). The reset port of a unit stands for the output of the reset synchronizer with the port budget of the SDC, so the release of reset into each unit is timed against that budget, not against a laid-out reset tree of the whole chip.
 - Synthesis keeps the 32 sign-extension copies of the holdover sums' frequency register, so the sign bit of the incoming frequency drives their 32 D pins, a fan-out that is left to layout to buffer.
 - The gate-level runs use functional cell models without SDF timing and our own models of the RAM macros, and the compiled two-state run hands the testbench's reset to the netlist on the falling clock edge, so a reset assertion reaches the netlist up to half a clock late.
-- The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes about an hour: on commit 98a87f8 the test ran about 55 minutes beside a CI run, after the netlist, the reset check and the build.
+- The main-path test on the netlist runs in the simulator's compiled two-state mode, and `make gl` still takes about an hour: on commit d0542fd the test ran about 69 minutes beside a CI run, after the netlist, the reset check and the build.
 
 Beacon receiver: tests kept as known failures
 
@@ -360,7 +357,7 @@ Beacon receiver: tests kept as known failures
 
 CI
 
-- `.ci/run` in a fresh clone of commit 98a87f8 with an empty HOME passed all six targets (253 tests passed and 9 known failures ran, coverage and all 57 cover points met, 61 planted faults, six proofs) in 45 minutes, while the gate-level run shared the 8 cores. An earlier run on bc174e9 (36.5 minutes) failed only on `seq_ramp_limit` and on two cover points that the test reaches, which led to the steering change of 98a87f8. The time on an idle machine has not been measured.
+- `.ci/run` in a fresh clone of commit 45a35b7 with an empty HOME passed all six targets (269 tests passed and 9 known failures ran, of which `pn_1m_50` and `fade_hold` passed and `fade_hold` is no longer marked, coverage and all 57 cover points met, 61 planted faults killed, proved equivalent or waived as the tables give, seven proofs) in 97 minutes, while the gate-level run and planted-fault builds of the COMMIT tests shared the 8 cores, which tripled the top bench's build to 18 minutes. The time on an idle machine has not been measured. An earlier run on 9c6b223 took 35 minutes and failed only on `ber_qpsk_1e3`, and on coverage because of it.
 - Before this landing, `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimated about 400 core-minutes and 58 minutes for the receiver alone.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
 
@@ -369,6 +366,8 @@ Beacon receiver: verification gaps
 - The 1 MSPS tracking runs of 200,000,000 loop samples (`pn_1m_*_200000000` of `make test-long`) and the eight top-level tests marked `long` were not run on the release commit, nor on this landing: each 200,000,000-sample run takes 5 to 10 hours on the shared machine, and the long top-level tests take about 174 core-minutes, more than the release run had left. The 40,000,000-sample runs at all four C/N0 levels were run and meet the bound.
 - `sideband_power` plays the fault as found on one noise seed at the acquisition bench, with the bench's own signal levels (the per-bin SNRs of 80 and 70 dB-Hz at 1 MSPS, and the out-of-band carrier scaled to 0.36 at step 0), not through the ADC and the chain; its six-seed repeat was not run. `sideband_tie` builds a tie of the power keys in the model's rounding.
 - The AGC gain limits are tested at the load of `GAIN_INIT` in SEARCH (`agc_gain_floor`, `agc_gain_ceiling`). The limits on a loop update in FLL and PLL and a `GAIN_MAX` below -24.0 are checked by the AGC's assertions only.
+- The COMMIT edge tests (`commit_loop_rate`, `commit_output_rate`, `commit_holdover_rate`, `commit_dwell_rate`) write R, D, H, the dump length or the interval last before a COMMIT, but never the PLL coefficients or `LOCK_DWELL`, so a check that read those one write late would not be caught.
+- The drop tests of the output bench cannot tell whether a refused record frees its queue place in its refusal clock or in the next, because a full FIFO with a steady stream of triggers gives the same drops either way.
 - `reset_pps_held_traffic` resets with no APB transfer in flight, and `pps_i` rises 20 to 200 clocks before that reset.
 - The C/N0 estimator copies the bandwidth constant of an interval at its end and again when its result sequence starts; that the next interval end cannot come in between rests on the spacing that `one_result_a` asserts, argued from the code.
 - Planted fault M30 (the reset value of the acquisition cancel) survives every test and is waived on an argument from the code (`dv/mutants/waivers.tsv`), because an equivalence proof over the sequencer and the acquisition unit together did not close.
@@ -410,14 +409,15 @@ Beacon receiver: design
 
 Telemetry demodulator: timing
 
-- `make synth-tlm` meets 600 MHz with +39.1 ps; the record builder's drop counter (39.1 ps), the timing NCO's `mu_q` (42.4 ps in an earlier run) and the shared halfband RAM read (59.0 ps) are the thinnest paths, and one run does not settle their margins.
+- `make synth-tlm` meets 600 MHz with +39.1 ps; the record builder's drop counter (39.1 ps), the sequencer's band-edge tick counter (54.9 ps) and the shared halfband RAM read (59.0 ps) are the thinnest paths, and one run does not settle their margins.
 - The Farrow's multiplier operand is now loaded a clock early from registers. `make formal` proves the unit equal to the old select at its ports (`formal/farrow_retime.sby`), but only under the unit's own input rules: no start while a pass runs or in the clock after a load, and none before the first coefficients. Without either of the first two the versions differ, so those assertions must hold in the timing unit.
+- `formal/mbt_tlm_farrow_prev.sv` repeats most of the Farrow unit, because it is the proof's reference, the unit as it was before the operand retiming (written by `formal/farrow_prev.py`).
 - The demodulator has not been laid out, proved equal to its netlist or run at gate level.
 - Three places exceed the 24-bit adder rule and pass synthesis: the timing unit's 44-bit negation in front of its slip adder, the band-edge detector's 48-bit error shift and the AGC's 48-bit input to the shared log2.
 
 Telemetry demodulator: tests kept as known failures
 
-- `fade_hold` (`make test-tlm_top`): HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so the NCO holds about 1.5 kHz off the carrier and the block loses lock again soon after it re-locks.
+- `ber_qpsk_1e3` (`make test-tlm_demod`): 21 errors in 11,648 bits, 0.52 dB with a 95% interval of 0.09 to 0.93 dB, so 10,000 symbols cannot decide 0.5 dB. The errors are those of the run before the lock dwell floor, which passed at 0.48 dB over 12,096 bits; TRACK now starts one error-free frame later. `ber_qpsk_1e3_40k` decides the target in CI.
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
 - `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
@@ -426,7 +426,10 @@ Telemetry demodulator: tests kept as known failures
 
 Telemetry demodulator: verification gaps
 
-- The re-enable tests (`reenable_qpsk`, `reenable_offset_1`, `reenable_offset_2`) and `fll_bias_bpsk` passed on their bench branch merged with this tree's RTL; the whole `make test` and `.ci/run` were not run on this tree, nor were `tlm_demod`, `tlm_top_long` or the receiver's top bench after the C/N0 change.
+- `restart_lock` only asks that no TRACK comes before the lock on the new carrier. With its convergence dwell of 16 updates the FLL hands over about 0.09 Rs from a carrier Rs/8 away and the block does not lock again (the model agrees); `restart_relock` plays the same restart with a dwell of 256 and asks for the relock, TRACK and error-free frames within 5,000 symbols, a budget taken from the acquisition target, on one seed.
+- After a clear in mid-stream the first AGC gain of the RTL (54 to 29 or 30) differs from the model's (54 to 65 or 66), and the RTL relocks more slowly than the model in `restart_relock` (3,847 against 3,294 symbols); the cause was not traced.
+- The demodulator bench writes its settings directly, so sets that COMMIT would refuse are not caught there: in `restart_lock` the model's register rule gives a convergence level of 28 above the band-edge alarm level of 25.
+- The adder proofs cover the sizes the receiver uses; four adder and eleven carry-save tree sizes that only the demodulator uses are checked by the immediate assertions of its unit benches, not proved.
 - The 25 Hz bound of `fll_bias_bpsk` is the test's own, and the band-edge clear and rounding tests run on one seed each.
 - The model's QPSK test frames carry the sync marker reversed on Q, which biases the band-edge error by about -5 LSB in those runs.
 - `lock_load_handover` requires TRACK between 2 clocks and 3 symbols after the LOCK entry; the 2-clock bound is the test's own, so a stale confirmation that reached the sequencer a few clocks late would pass it.
@@ -451,13 +454,17 @@ Telemetry demodulator: design
 
 - With one band-edge output per FLL update and the largest FLL gain, the FLL wanders about 1.1 to 1.4 kHz rms on clean QPSK (the model agrees), so it can hand the Costas loop an offset near its lock-in range; only a smaller gain or a longer band-edge block narrows it.
 - A band-edge error that leaves in the clock of a clear or load still becomes an FLL request, and a matched-filter output in flight at a clear reaches the timing unit as its first sample.
+- HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so in `fade_hold` the NCO holds 1,582 Hz off the carrier. The test now passes, because the block locks again after the fade and keeps the lock; before the band-edge and lock detector mends it lost the lock again, and which mend changed that was not traced.
 - The lock dwell floor of 2^(`AVG_SHIFT` + 2) also slows every lock, a relock in HOLD included, by up to that many symbols.
+- `LOCK_TIMEOUT` must exceed the lock dwell floor plus the rise of the restarted average, or every LOCK visit times out, and COMMIT does not check it: the reset `LOCK_TIMEOUT` of 1,024 fails for `AVG_SHIFT` 8 or more.
+- The model's host settings (`dv/model/mbt_model/tlm_config.py`) still give lock dwells of 2^(`AVG_SHIFT` + 1), which the detector raises to its floor, and do not apply the 1/(2 Bn T) rule.
 - The lock detector never confirms on fewer than 2^(`AVG_SHIFT` + 2) metrics, which keeps a Costas loop at Bn T = 0.005 or wider that still slips cycles out of TRACK at `AVG_SHIFT` 4 or more, but a narrower loop's beats can outlast that floor (68 symbols at a threshold of half the mean for Bn T = 0.0025), and COMMIT does not check the carrier page's `LOCK_DWELL` >= 1 / (2 Bn T) rule, so that rule rests on the host. The pull-in figures are from a noiseless phase-domain model of the second-order loop. `lock_confirmed` is not visible to the host.
 - The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
 - The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
 - The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
 - The carrier loop's integrators are not limited to the NCO's tracking limits; a clamp hit reloads the loop state instead, so one update can wind up.
 - The COMMIT rules bound each loop coefficient on its own, which is necessary but not sufficient for stability.
+- `make elab` warns that the register file's tap reads (`mbt_tlm_reg_config.sv`, shadow read) can index past the 33 taps; each read is taken only when `tap_in_range` holds, so the warning is left standing rather than widened to 64 entries.
 - The matched-filter and band-edge taps are held three times (shadow, pending and active sets), about 5,300 flops.
 - The output unit needs its symbols at least 16 clocks apart (asserted); the matched-filter spacing of at least 76 clocks always gives that.
 - The register file repeats the receiver's APB transfer control (about 30 lines) rather than sharing a module with it, and the demodulator's top bench and its demodulator and carrier benches repeat the clock, reset and bus-model hookup of the receiver's top and tracking benches (up to about 90 lines) rather than sharing a harness.
