@@ -628,12 +628,13 @@ verify_seed            a second carrier seeded after a first one: the first qual
                        loads its measured frequency and the rate r1
 =====================  =========================================================================
 
-Results of ``make test-holdover``:
+Results of ``make test-holdover`` on commit 1280f25:
 
 =====================  =========================================================================
 Test                   Result
 =====================  =========================================================================
-cn0_sweep              all 24 intervals within tolerance, largest error 0.25 dB at 30 dB-Hz
+cn0_sweep              all 24 intervals within tolerance, largest error 0.52 dB at 30 dB-Hz
+                       (tolerance 1.78 dB there), 0.23 dB or less at 35 dB-Hz and above
 ramp_fade              held-frequency error -0.138 Hz against the 0.52 Hz bound, recovery declared
                        0.41 s after the fade
 drift_beyond           1,200 Hz off at the end of the fade, no recovery, timeout after 20 results

@@ -120,15 +120,16 @@ are in `doc/interface.rst`.
 ## Measured results
 
 Whole-design synthesis, layout, the equivalence checks and the gate-level
-run were made on commit d0542fd, whose RTL is that of this tree. The unit-bench and
-`make test-long` figures were measured on the RTL of release 1.0 (commit
-9d36f20) and were not measured again. We expect the corrections since then
-to leave them as they are, because each acts only at a setting or an event
-that those runs do not use (an AGC gain at its limits, a `BW_DB` change inside
-an interval, a sideband search, a loop write exactly at a tracking limit), but
-that is argued and not measured. The benches' tests in `make test` ran again
-on this landing, pass and fail only. Coverage, planted faults and
-proofs come from the `.ci/run` of this landing in a fresh clone.
+run were made on commit d0542fd, and the unit-bench figures on commit 1280f25.
+The RTL of both is that of this tree. The `make test-long` figures were
+measured on the RTL of release 1.0 (commit 9d36f20) and not again. We expect
+the corrections since then to leave them as they are, because each acts only
+at a setting or an event that those runs do not use (an AGC gain at its
+limits, a `BW_DB` change inside an interval, a sideband search, a loop write
+exactly at a tracking limit), but that is argued and not measured; the same
+argument held for the unit-bench figures, which came out unchanged on
+1280f25. Coverage, planted faults and proofs come from the `.ci/run` named in
+the known issues.
 
 | Target | Measured | Make target |
 |---|---|---|
@@ -137,10 +138,10 @@ proofs come from the `.ci/run` of this landing in a fresh clone.
 | Channel 35 dB below channel 0 within 0.05 dB and 0.3° | worst 0.0078 dB and 0.028° | `make test-meas` |
 | RMS phase error within 10% of the square root of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz, 200,000 loop samples | RMS ratio at 5 kSPS, second order 0.982, 1.045, 1.051, 1.018; third order 1.000, 0.992, 1.032, 0.974 (35, 40, 50, 60 dB-Hz). At 1 MSPS 200,000 samples cannot decide it (see known issues) | `make test-track` |
 | Same, over longer runs | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047, 1.075, 0.962, 0.952 (35, 40, 50, 60 dB-Hz). The 200,000,000-sample runs were not run (see known issues) | `make test-long` |
-| Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | no cycle slip, written rate within 0.03% and 0.08% | `make test-track` |
+| Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | no cycle slip, written rate off by 0.026% and 0.084% | `make test-track` |
 | 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step, line test on: 100 of 100; 1 MSPS, 8 spectra per step, line test on: 100 of 100 | `make test-acq`, `make test-long` |
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
-| Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB | `make test-holdover_ind` |
+| Channel-0 C/N0 estimate, 30 to 65 dB-Hz | worst error 0.32 dB (`cn0_levels`) | `make test-holdover_ind` |
 | Held frequency after a 5 s fade on a 5 kHz/s ramp | -0.065 Hz against a derived bound of 0.46 Hz | `make test-holdover_ind` |
 | 90% of lines and branches in every unit | every unit of both blocks 96.3% of lines and 96.7% of branches or more; both blocks together 99.3% of lines and 98.4% of branches | `make coverage` |
 | Cover points of the verification plan | 57 of 57 hit | `make coverage` |
