@@ -531,12 +531,12 @@ can differ. This is argued from the code and the fault is waived. An eqy
 proof over the sequencer and the acquisition unit together has not closed,
 for the reason given in the waiver.
 
-The table gives the control rows of the last ``make mutants`` in CI, where
-each faulty copy rebuilt the top bench through the compiler cache, and the
-wall time of each row, build included. In that run ``seq_verify_bound``
-failed at its start for a reason of its own (the model did not write its
-expectations), so M25 and M26 were run again with ``run_mutants.py --only``
-after the model was corrected, and those runs are shown:
+The table gives the control rows with the wall time of each, build
+included, from a ``make mutants`` run before the release, in which each
+faulty copy rebuilt the top bench through the compiler cache (M25 and M26
+from ``run_mutants.py --only M25,M26``). ``make mutants`` fails on any fault
+that is not killed, proved equivalent in the same run or waived, so every CI
+run checks the results, but the wall times were not measured again:
 
 ======= =========================== ====================== ===================================== ==========
 Row     Fault                       Test                   Result                                Wall time
@@ -559,9 +559,9 @@ minutes without coverage.
 
 The telemetry demodulator's rows, M46 to M75, come from one more draw (seed
 ``mbt-tlm-mutants-1``) of three control and three data-path lines in each of
-its five units. M70 and M75 left the table when the steering was rewritten,
-and M76 and M77 were drawn in their place (seed ``mbt-tlm-mutants-2``,
-``--first-id 76``, so that no id is used twice). ``rtl/tlm_top`` only wires the units together and is not
+its five units. The ids M70 and M75 are unused, and M76 and M77 come from a
+second draw over the steering (seed ``mbt-tlm-mutants-2``, ``--first-id 76``,
+so that no id is used twice). ``rtl/tlm_top`` only wires the units together and is not
 drawn from. The carrier unit's rows run on the carrier bench ``tlm_carrier``,
 which does not hold the unit's wrapper ``mbt_tlm_demod.sv``. None of the
 wrapper's seven candidate lines was drawn. Each row names the shortest test of
@@ -605,15 +605,14 @@ M76   ctrl    control  sweep load or recentre needs both        ``sweep``       
 M77   ctrl    data     sweep rate adds the NCO rate             ``sweep``            killed, ``delta_matches_a``
 ===== ======= ======== ======================================== ==================== ======================================
 
-Eleven of these rows survived the unit benches as they were. Five of them
-needed a test: ``open_loop_reset`` runs the open-loop case from reset without
+Five rows are caught only by tests written for them: ``open_loop_reset`` runs the open-loop case from reset without
 a clear, ``gardner_exact`` drives the Gardner detector alone with 3,000
 errors, a third of them with the ten dropped bits all ones, ``handover_busy``
 sends the band-edge errors 20 to 28 clocks after a symbol during the handover,
 so that FLL requests meet a Costas request in the same clock or a busy engine,
 and ``loads`` writes every read-only register, checks the capture of
 ``TIME_TICKS`` and makes 39 host loads one unit and one 32-bit half on either
-side of committed limits. ``loads`` also caught M75 before its line went.
+side of committed limits.
 Their expected values come from the formulas of the unit pages in ``check.py``
 and ``stim.py``. M50, M52, M59, M61 and M72 are equivalent, and their proofs
 read the submodules that the fault does not touch as black boxes, which keeps
@@ -630,10 +629,9 @@ With three faulty copies and one test each at a time,
 ``python3 dv/mutants/run_mutants.py --units tlm_front,tlm_sync,tlm_demod,tlm_output,tlm_ctrl``
 (the demodulator's part of ``make mutants``) took 9.9 CPU-minutes in the
 faulty copies, builds included, and 27.8 CPU-minutes in all with the five
-proofs, their controls and the five benches' own builds. The compiler cache
-held none of the faulty modules then, as in CI, and M76 and M77 still ran
-their whole bench. Run again with the cache filled, the same rows took 3.9 and
-16.5 CPU-minutes.
+proofs, their controls and the five benches' own builds, in a run before the
+release with an empty compiler cache, as in CI. With the cache filled, the
+same rows took 3.9 and 16.5 CPU-minutes.
 
 Coverage
 --------
