@@ -701,7 +701,8 @@ for the chain. The Es/N0 tests run the estimator alone at 64 clocks a symbol.
 Band-edge errors come every fourth symbol with a slope of 2^14 LSBs per Rs.
 ``check.py`` recomputes every NCO write, every lock metric and state, the FLL
 convergence and alarm flags and every Es/N0 value from the formulas of this
-page and compares them exactly. It also checks:
+page and compares them exactly. It also checks the cases below, whose
+results are those of a run on commit 1280f25:
 
 ==============  ============================================================  ============================
 Test            Case and check                                                Result
@@ -715,7 +716,7 @@ ramp_third      QPSK on a ramp of 0.001 Rs per 1,000 symbols, third order,    0.
 fll_pullin      FLL alone from 0.05 Rs, then handover to the Costas loop.     0.00027 Rs left, locked
                 Converged, under 0.005 Rs left, no alarm, locked at the end
 lock_dwell      BPSK with a noise burst (-3 dB) from symbol 1,500 to 2,000,   lock, unlock, lock
-                three lock state changes
+                at least three lock state changes
 alarm           Costas lock with the band-edge error biased by 1,024 LSBs     alarm raised
 esn0_3          three blocks of 4,096 QPSK symbols, each within 0.05 dB of    3.13, 2.90, 2.86 dB
                 M2M4 in floating point, mean within 0.5 dB
