@@ -411,30 +411,30 @@ Beacon receiver: design
 Telemetry demodulator: timing
 
 - `make synth-tlm` meets 600 MHz with +39.1 ps; the record builder's drop counter (39.1 ps), the sequencer's band-edge tick counter (54.9 ps) and the shared halfband RAM read (59.0 ps) are the thinnest paths, and one run does not settle their margins.
-- The Farrow's multiplier operand is now loaded a clock early from registers. `make formal` proves the unit equal to the old select at its ports (`formal/farrow_retime.sby`), but only under the unit's own input rules: no start while a pass runs or in the clock after a load, and none before the first coefficients. Without either of the first two the versions differ, so those assertions must hold in the timing unit.
-- `formal/mbt_tlm_farrow_prev.sv` repeats most of the Farrow unit, because it is the proof's reference, the unit as it was before the operand retiming (written by `formal/farrow_prev.py`).
+- The Farrow unit loads its multiplier operand a clock early from registers. `make formal` proves the unit equal at its ports to a form that selects the operand in the same clock (`formal/farrow_retime.sby`), but only under the unit's own input rules: no start while a pass runs or in the clock after a load, and none before the first coefficients. Without either of the first two the versions differ, so those assertions must hold in the timing unit.
+- `formal/mbt_tlm_farrow_prev.sv` repeats most of the Farrow unit, because it is the proof's reference, the unit with the operand selected in the same clock (written by `formal/farrow_prev.py`).
 - The demodulator has not been laid out, proved equal to its netlist or run at gate level.
 - Three places exceed the 24-bit adder rule and pass synthesis: the timing unit's 44-bit negation in front of its slip adder, the band-edge detector's 48-bit error shift and the AGC's 48-bit input to the shared log2.
 
 Telemetry demodulator: tests kept as known failures
 
-- `ber_qpsk_1e3` (`make test-tlm_demod`): 21 errors in 11,648 bits, 0.52 dB with a 95% interval of 0.09 to 0.93 dB, so 10,000 symbols cannot decide 0.5 dB. The errors are those of the run before the lock dwell floor, which passed at 0.48 dB over 12,096 bits; TRACK now starts one error-free frame later. `ber_qpsk_1e3_40k` decides the target in CI.
-- `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled`).
+- `ber_qpsk_1e3` (`make test-tlm_demod`): 21 errors in 11,648 bits on 1280f25, 0.52 dB with a 95% interval of 0.09 to 0.93 dB, so 10,000 symbols cannot decide 0.5 dB; `ber_qpsk_1e3_40k` decides the target in CI.
+- `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled` in `make test-long`, no decision error on 1280f25).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
-- `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders about 70 ppm rms on a clean signal, so its 500-symbol mean misses the 15% check at 100 ppm.
+- `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders on a clean signal (about 70 ppm rms, measured before the release), so its 500-symbol mean reads 119.3 ppm for an offset of 100 ppm on 1280f25, outside the 15% check.
 - `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks. The FLL leaves 0.001 to 0.03 Rs at the handover and the Costas loop at 4 dB pulls in only below about 0.01 Rs; the band-edge error is too noisy at 4 dB for an FLL that is both quiet and fast, and the Python model shows the same rate, so the plan's acquisition scheme itself falls short here.
 - `acq_between_steps` (`make test-long`, `tlm_demod_long`): with a carrier exactly between two sweep steps the FLL pulls it in by itself, but the Costas loop then does not lock at 4 dB within 20,000 symbols, the same shortfall as `acq_20_runs`, so the review finding on the sweep step is not closed at the demodulator bench.
 
 Telemetry demodulator: verification gaps
 
-- `restart_lock` only asks that no TRACK comes before the lock on the new carrier. With its convergence dwell of 16 updates the FLL hands over about 0.09 Rs from a carrier Rs/8 away and the block does not lock again (the model agrees); `restart_relock` plays the same restart with a dwell of 256 and asks for the relock, TRACK and error-free frames within 5,000 symbols, a budget taken from the acquisition target, on one seed.
-- After a clear in mid-stream the first AGC gain of the RTL (54 to 29 or 30) differs from the model's (54 to 65 or 66), and the RTL relocks more slowly than the model in `restart_relock` (3,847 against 3,294 symbols); the cause was not traced.
+- `restart_lock` only asks that no TRACK comes before the lock on the new carrier. With its convergence dwell of 16 updates the FLL hands over about 0.11 Rs from a carrier Rs/8 away and the block does not lock again on 1280f25 (the model agrees); `restart_relock` plays the same restart with a dwell of 256 and asks for the relock, TRACK and error-free frames within 5,000 symbols, a budget taken from the acquisition target, on one seed.
+- After a clear in mid-stream the first AGC gain of the RTL (54 to 29 or 30) differs from the model's (54 to 65 or 66), and the RTL relocks more slowly than the model in `restart_relock` (3,847 against 3,294 symbols on 1280f25); the cause was not traced.
 - The demodulator bench writes its settings directly, so sets that COMMIT would refuse are not caught there: in `restart_lock` the model's register rule gives a convergence level of 28 above the band-edge alarm level of 25.
 - The adder proofs cover the sizes the receiver uses; four adder and eleven carry-save tree sizes that only the demodulator uses are checked by the immediate assertions of its unit benches, not proved.
 - The 25 Hz bound of `fll_bias_bpsk` is the test's own, and the band-edge clear and rounding tests run on one seed each.
 - The model's QPSK test frames carry the sync marker reversed on Q, which biases the band-edge error by about -5 LSB in those runs.
 - `lock_load_handover` requires TRACK between 2 clocks and 3 symbols after the LOCK entry; the 2-clock bound is the test's own, so a stale confirmation that reached the sequencer a few clocks late would pass it.
-- The new sequencer cases of `tlm_ctrl` (LOCK entered with the lock not yet confirmed) were not run against the sequencer before the change.
+- The sequencer cases of `tlm_ctrl` that enter LOCK on a lock not yet confirmed have not been shown to fail on a sequencer that takes an unconfirmed lock into TRACK.
 - The check that a demodulator COMMIT load meets the limits of its own COMMIT reads the shadow set of the register file by hierarchical name, in simulation only.
 - The statistics of the demodulator's targets over long runs (BER 1e-5, the 100-seed acquisition statistic, the false-lock runs, 10^6 symbols of 200 ppm and 5 kHz/s tracking at 1 ksym/s and 1 Msym/s, and 10^6 symbols of noise) are in `make test-long` (`tlm_demod_long`) but were not run: the demodulator bench runs about 64 symbols a second, so each 10^6-symbol run takes 4 to 8 hours. The figures in the table come from the CI runs and the long runs that the table names.
 - The top bench checks soft values against a tap on the demodulator wrapper's output, not against an independent demodulator model; the signal path is checked through the decisions and the symbol latency only. Because of the FLL bound above, the FLL and the band-edge alarm are hardly exercised at the top level, carrier offsets there stay at 500 Hz or less, and the third-order Costas loop is not run there.
@@ -447,7 +447,7 @@ Telemetry demodulator: verification gaps
 - `draw.py` also draws lines that only feed checks (continuation lines of a multi-line assertion, `ifndef SYNTHESIS` checkers, assertion-only vectors and generate loops), so M56, M66 and M72 test the checks rather than the design.
 - The demodulator's equivalence proofs read the submodules that a fault does not touch as black boxes, so they rest on those submodules being the same files on both sides.
 - The carrier unit's planted faults run on `tlm_carrier`, which does not hold `mbt_tlm_demod.sv`; none of the wrapper's lines was drawn, and a later draw there could not be caught before a bench holds it.
-- `loads` leaves out nominal values exactly on a tracking limit. The control pages now say that such a load counts as clamped (zero rate and `CLAMP_HIT`), and only the receiver's `seq_ramp_limit` meets that case, through a loop write held at `FMAX`.
+- `loads` leaves out nominal values exactly on a tracking limit. The control pages say that such a load counts as clamped (zero rate and `CLAMP_HIT`), and only the receiver's `seq_ramp_limit` meets that case, through a loop write held at `FMAX`.
 - `gardner_exact` sends interpolants 8 clocks apart, closer than the timing unit does, and the detector inside the timing unit is checked only through the closed-loop tests.
 - The five equivalence proofs of the demodulator's planted faults, each with one control, add 12.9 CPU-minutes (7.0 minutes with three jobs) to `make mutants`, and the five demodulator benches are built once more for the faulty copies.
 
@@ -455,14 +455,14 @@ Telemetry demodulator: design
 
 - With one band-edge output per FLL update and the largest FLL gain, the FLL wanders about 1.1 to 1.4 kHz rms on clean QPSK (the model agrees), so it can hand the Costas loop an offset near its lock-in range; only a smaller gain or a longer band-edge block narrows it.
 - A band-edge error that leaves in the clock of a clear or load still becomes an FLL request, and a matched-filter output in flight at a clear reaches the timing unit as its first sample.
-- HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so in `fade_hold` the NCO holds 1,582 Hz off the carrier. The test now passes, because the block locks again after the fade and keeps the lock; before the band-edge and lock detector mends it lost the lock again, and which mend changed that was not traced.
+- HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so in `fade_hold` the NCO holds 1,582 Hz off the carrier on 1280f25. The test passes because the block locks again after the fade and keeps the lock.
 - The lock dwell floor of 2^(`AVG_SHIFT` + 2) also slows every lock, a relock in HOLD included, by up to that many symbols.
 - `LOCK_TIMEOUT` must exceed the lock dwell floor plus the rise of the restarted average, or every LOCK visit times out, and COMMIT does not check it: the reset `LOCK_TIMEOUT` of 1,024 fails for `AVG_SHIFT` 8 or more.
-- The model's host settings (`dv/model/mbt_model/tlm_config.py`) still give lock dwells of 2^(`AVG_SHIFT` + 1), which the detector raises to its floor, and do not apply the 1/(2 Bn T) rule.
+- The model's host settings (`dv/model/mbt_model/tlm_config.py`) give lock dwells of 2^(`AVG_SHIFT` + 1) (512 at the acquisition settings), which the detector raises to its floor (1,024), and do not apply the 1/(2 Bn T) rule.
 - The lock detector never confirms on fewer than 2^(`AVG_SHIFT` + 2) metrics, which keeps a Costas loop at Bn T = 0.005 or wider that still slips cycles out of TRACK at `AVG_SHIFT` 4 or more, but a narrower loop's beats can outlast that floor (68 symbols at a threshold of half the mean for Bn T = 0.0025), and COMMIT does not check the carrier page's `LOCK_DWELL` >= 1 / (2 Bn T) rule, so that rule rests on the host. The pull-in figures are from a noiseless phase-domain model of the second-order loop. `lock_confirmed` is not visible to the host.
 - The FLL's running averages (`A += (x - A) >>> s`) settle about 2^(s-1) below the mean of the error, which makes the band-edge alarm asymmetric; the demodulator bench sets its thresholds with that bias.
 - The timing-loop example of the symbol-sync page gives Kp' = 0.02640 where its formula gives 0.02631.
-- The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 4, too coarse to be useful.
+- The averaged band-edge error in the status is bits 23 to 8 of the error, so an offset of Rs/16 reads about 1 at the band-edge slope that the model measures (about 4,970 LSBs per Rs), too coarse to be useful.
 - The carrier loop's integrators are not limited to the NCO's tracking limits; a clamp hit reloads the loop state instead, so one update can wind up.
 - The COMMIT rules bound each loop coefficient on its own, which is necessary but not sufficient for stability.
 - `make elab` warns that the register file's tap reads (`mbt_tlm_reg_config.sv`, shadow read) can index past the 33 taps; each read is taken only when `tap_in_range` holds, so the warning is left standing rather than widened to 64 entries.
