@@ -374,9 +374,9 @@ Farrow error at 4 samples per symbol is near -51 dB.
        range sets the largest sweep step, and the handover waits for its
        averaged error to fall under a threshold.
      - ``make test-long``: ``acq_100_runs``, ``acq_20_runs`` and
-       ``acq_between_steps`` of the demodulator bench; ``make test``:
-       ``sweep_steps`` and ``sweep_between`` at the top level (the second is
-       a known failure, see the README).
+       ``acq_between_steps`` of the demodulator bench (the first two are
+       known failures, see the README); ``make test``: ``sweep_steps`` and
+       ``sweep_between`` at the top level (the second is a known failure).
    * - A false lock at Rs/M passes the planned checks. QPSK 0.20 Rs off with
        a fourth-power FLL settles 0.25 Rs off, where the lock detector reads
        0.64 at 15 dB Es/N0 (a true lock at 7 dB reads 0.43), so no threshold

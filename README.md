@@ -422,8 +422,8 @@ Telemetry demodulator: tests kept as known failures
 - `restart_commit` (`make test-tlm_top`): after a restart COMMIT the sequencer declares the timing loop settled by a symbol count alone (`TIMING_SETTLE`), and TRACK starts while the timing is still near half a symbol, with decision errors. With a settle count of 2,500 symbols the timing is right (`restart_commit_settled` in `make test-long`, no decision error on 1280f25).
 - `sweep_between` (`make test-tlm_top`): the COMMIT bound on the FLL coefficients refuses the carrier page's own FLL designs by a factor of about 46, so the largest legal FLL is too slow to pull in a carrier half a sweep step away. The band-edge slope K_be that the bound rests on is stated about 4 times too large in the symbol-sync and carrier pages (a factor of samples per symbol is missing; the model measures about 4,970 against 19,000), and the exponent of that slope also differs between the control and the carrier pages.
 - `pullin_4sps_wide` (`make test-tlm_sync`): at a timing-loop bandwidth Bn Ts of 0.01 the integrator wanders on a clean signal (about 70 ppm rms, measured before the release), so its 500-symbol mean reads 119.3 ppm for an offset of 100 ppm on 1280f25, outside the 15% check.
-- `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 10 of 20 seeds reach TRACK within 5,000 symbols, against the 95 of 100 that the target asks. The FLL leaves 0.001 to 0.03 Rs at the handover and the Costas loop at 4 dB pulls in only below about 0.01 Rs; the band-edge error is too noisy at 4 dB for an FLL that is both quiet and fast, and the Python model shows the same rate, so the plan's acquisition scheme itself falls short here.
-- `acq_between_steps` (`make test-long`, `tlm_demod_long`): with a carrier exactly between two sweep steps the FLL pulls it in by itself, but the Costas loop then does not lock at 4 dB within 20,000 symbols, the same shortfall as `acq_20_runs`, so the review finding on the sweep step is not closed at the demodulator bench.
+- `acq_100_runs` and `acq_20_runs` (`make test-long`, `tlm_demod_long`): from offsets uniform over plus or minus Rs/16 at Eb/N0 = 4 dB, 39 of 100 and 9 of 20 seeds reach TRACK within 5,000 symbols on 1280f25, against the 95 of 100 that the target asks. The model gives 45 of 100 and 11 of 20 on the same runs, so the plan's acquisition scheme itself falls short here (see the design list for the two causes).
+- `acq_1_run` (`make test-long`, `tlm_demod_long`): seed 3 enters LOCK at symbol 1,000 with 0.003 Rs left, the NCO then ramps to 0.078 Rs off at the FLL's rate, and the LOCK visit times out; it is one of the misses of the runs above.
 
 Telemetry demodulator: verification gaps
 
@@ -436,7 +436,9 @@ Telemetry demodulator: verification gaps
 - `lock_load_handover` requires TRACK between 2 clocks and 3 symbols after the LOCK entry; the 2-clock bound is the test's own, so a stale confirmation that reached the sequencer a few clocks late would pass it.
 - The sequencer cases of `tlm_ctrl` that enter LOCK on a lock not yet confirmed have not been shown to fail on a sequencer that takes an unconfirmed lock into TRACK.
 - The check that a demodulator COMMIT load meets the limits of its own COMMIT reads the shadow set of the register file by hierarchical name, in simulation only.
-- The statistics of the demodulator's targets over long runs (BER 1e-5, the 100-seed acquisition statistic, the false-lock runs, 10^6 symbols of 200 ppm and 5 kHz/s tracking at 1 ksym/s and 1 Msym/s, and 10^6 symbols of noise) are in `make test-long` (`tlm_demod_long`) but were not run: the demodulator bench runs about 64 symbols a second, so each 10^6-symbol run takes 4 to 8 hours. The figures in the table come from the CI runs and the long runs that the table names.
+- `track_1k_1e6` (10^6 symbols of 200 ppm and 5 kHz/s at 1 ksym/s, `make test-long`) was not run: at 8,000 clocks a symbol it takes about a day. Every other long run of `tlm_demod_long` ran on 1280f25, one seed each.
+- `acq_between_steps` passes with TRACK after 19,490 of its 20,000 symbols, after three 4,000-symbol LOCK visits at 4 dB have timed out, so the pass rests on one seed with 510 symbols to spare.
+- The demodulator bench appears to apply each host NCO setting 8 samples late, so at 1 ksym/s on the 5 kHz/s ramp the forced LOCK of `track_1k_10k` starts about 5e-3 Rs off the carrier and the Costas loop pulls in for about 2,000 symbols before TRACK; this was read from the bench's outputs and not traced.
 - The top bench checks soft values against a tap on the demodulator wrapper's output, not against an independent demodulator model; the signal path is checked through the decisions and the symbol latency only. Because of the FLL bound above, the FLL and the band-edge alarm are hardly exercised at the top level, carrier offsets there stay at 500 Hz or less, and the third-order Costas loop is not run there.
 - The demodulator's own cover points are named `*_c`, not `cp_*`, so `make coverage` does not count them; `restart_waited_c` and `both_pending_c` are never hit.
 - The unit benches of the front end, symbol sync, carrier, output and control were written together with their units; `tlm_demod` and `tlm_top` are the independent checks.
@@ -456,6 +458,9 @@ Telemetry demodulator: design
 - With one band-edge output per FLL update and the largest FLL gain, the FLL wanders about 1.1 to 1.4 kHz rms on clean QPSK (the model agrees), so it can hand the Costas loop an offset near its lock-in range; only a smaller gain or a longer band-edge block narrows it.
 - A band-edge error that leaves in the clock of a clear or load still becomes an FLL request, and a matched-filter output in flight at a clear reaches the timing unit as its first sample.
 - HOLD keeps the last loop write, whose proportional term was made on the fade's noise, so in `fade_hold` the NCO holds 1,582 Hz off the carrier on 1280f25. The test passes because the block locks again after the fade and keeps the lock.
+- At the handover the Costas loop's rate state starts from the FLL's, and at 4 dB the FLL is still pulling in when the 1,000-symbol timing settle hands over, so it can leave about 2e-5 Rs a symbol, which the Costas loop keeps as a ramp until it locks. In `acq_1_run` the NCO runs from 0.003 Rs to 0.078 Rs off in LOCK. In the model's runs of `acq_100_runs`, 21 of the 33 runs handed over below 1e-5 Rs a symbol reach TRACK, against 6 of the 30 above 2e-5. A trial of the model with the rate state started from the prediction at the handover (not kept in the repository) raised its count for `acq_20_runs` from 11 to 15 of 20; the other misses start the Costas loop 0.012 to 0.030 Rs off, past its pull-in at 4 dB, which only a quieter FLL at the handover narrows.
+- The model's convergence level of 27 accepts an averaged band-edge error of about 0.127 Rs, wider than the Rs/16 acquisition range, so at 4 dB the handover is timed by the timing settle alone. On noise alone the FLL is declared converged and the sequencer enters LOCK (`noise_only`, at symbol 2,949 on 1280f25); the lock is never confirmed, so TRACK does not follow.
+- With no symbol-rate offset, the timing loop's rate sits at its 250 ppm limit from about symbol 520 to 1,000 of `acq_1_run`, in the RTL and in the model; the cause was not traced.
 - The lock dwell floor of 2^(`AVG_SHIFT` + 2) also slows every lock, a relock in HOLD included, by up to that many symbols.
 - `LOCK_TIMEOUT` must exceed the lock dwell floor plus the rise of the restarted average, or every LOCK visit times out, and COMMIT does not check it: the reset `LOCK_TIMEOUT` of 1,024 fails for `AVG_SHIFT` 8 or more.
 - The model's host settings (`dv/model/mbt_model/tlm_config.py`) give lock dwells of 2^(`AVG_SHIFT` + 1) (512 at the acquisition settings), which the detector raises to its floor (1,024), and do not apply the 1/(2 Bn T) rule.
