@@ -853,53 +853,57 @@ AGC_FLAG_RECORDS = 4
 AGC_TRIALS = 20_000
 
 
-def agc_gain_runs(scenario, updates, trials=AGC_TRIALS, seed=2718):
-    """AGC gain before the fade and its rise after a number of 1 ms updates.
+def agc_gain_runs(scenario, lock_updates, narrow_updates, updates, trials=AGC_TRIALS, seed=2718):
+    """AGC gain at the read before the fade, and its rise over the updates after it.
 
-    Each trial runs the AGC loop of the tracking page on coherent sums of
-    2^k loop samples, with the carrier at the chain's gain and the noise of
-    the file, whose level the fade leaves alone. Half of the trials apply a
-    new gain one sum late, which the tracking page allows. The fade falls at
-    a uniform point of a sum, so the first sum after it mixes both levels.
-    The detector is log2 in floating point rounded to Q8.8, within 5e-5 of
-    mbt_log2, and the sample rounding of the gain is left out.
+    Each trial runs the AGC loop of the tracking page from the load of
+    GAIN_INIT, first on the 2^SUM_LOG2 sums of the lock (lock_updates), then
+    on the 1 ms sums of the narrow loop (narrow_updates), where the gain is
+    read, and then for `updates` 1 ms sums from the fade on. The carrier is
+    at the chain's gain and the noise is that of the file, whose level the
+    fade leaves alone. Half of the trials apply a new gain one sum late,
+    which the tracking page allows. The fade falls at a uniform point of a
+    sum, so the first sum after it mixes both levels. The detector is log2 in
+    floating point rounded to Q8.8, within 5e-5 of mbt_log2, and the sample
+    rounding of the gain is left out.
     """
     from . import track
     rng = np.random.default_rng(seed)
-    k = NARROW_SUM_LOG2
-    length = 1 << k
     high = scenario_amplitude(scenario) * 2**22 * CHAIN_GAIN
     low = high * 10 ** (-(scenario["cn0"] - scenario["low_cn0"]) / 20.0)
-    snr_high = 10 ** (scenario["cn0"] / 10.0) * length / LOOP_RATE
-    sigma = length * high / np.sqrt(2.0 * snr_high)
+    sample_sigma = high / np.sqrt(2.0 * 10 ** (scenario["cn0"] / 10.0) / LOOP_RATE)
     table = np.array(track.EXP_TABLE, dtype=np.float64)
-    limit_low, limit_high = -24 * 256, q88(8.0)
+    config = regs.unpack("AGC_GAIN_CFG", main_settings(scenario)["AGC_GAIN_CFG"])
+    limit_low, limit_high = -24 * 256, regs.to_signed(config["GAIN_MAX"], 16)
     late = np.arange(trials) % 2 == 1
 
-    def detect(amplitude, gain):
+    def detect(amplitude, gain, k):
+        length = 1 << k
+        sigma = np.sqrt(length) * sample_sigma
         linear = table[gain & 255] * 2.0 ** ((gain >> 8) - 17)
         re = (length * amplitude + rng.normal(0.0, sigma, trials)) * linear
         im = rng.normal(0.0, sigma, trials) * linear
         power = np.rint(256.0 * np.log2(re * re + im * im)).astype(np.int64)
         return power - 512 * k
 
-    gain = np.full(trials, regs.to_signed(q88((AGC_TARGET - np.log2(high * high)) / 2.0), 16),
-                   dtype=np.int64)
+    gain = np.full(trials, regs.to_signed(config["GAIN_INIT"], 16), dtype=np.int64)
     previous = gain.copy()
 
-    def update(amplitude):
+    def update(amplitude, k):
         nonlocal gain, previous
-        power = detect(amplitude, np.where(late, previous, gain))
+        power = detect(amplitude, np.where(late, previous, gain), k)
         previous = gain
         gain = np.clip(gain + ((q88(AGC_TARGET) - power) >> 3), limit_low, limit_high)
 
-    for _ in range(40):
-        update(high)
+    for _ in range(lock_updates):
+        update(high, SUM_LOG2)
+    for _ in range(narrow_updates):
+        update(high, NARROW_SUM_LOG2)
     start = gain.copy()
     before = rng.uniform(0.0, 1.0, trials)
-    update(before * high + (1.0 - before) * low)
+    update(before * high + (1.0 - before) * low, NARROW_SUM_LOG2)
     for _ in range(updates - 1):
-        update(low)
+        update(low, NARROW_SUM_LOG2)
     return start, gain - start
 
 
@@ -928,12 +932,28 @@ def agc_expectations(scenario, expected):
     flag_clocks = AGC_FLAG_RECORDS * dump * int(FS / LOOP_RATE)
     # the record that holds the fade is left out
     records = (settle_clocks + flag_clocks) // (dump * int(FS / LOOP_RATE)) - 2
-    start, rise = agc_gain_runs(scenario, AGC_SETTLE_UPDATES)
+
+    # AGC history before the read
+    # The lock takes at least the FLL's convergence dwell and the lock polls
+    # on 64-sample sums, far beyond the loop's memory, so the read does not
+    # depend on how long the pull-in took. The sum running at the commit
+    # keeps its length and ends first, so one 1 ms sum fewer than the wait
+    # holds ends before the read.
+    settings = main_settings(scenario)
+    dwell = regs.unpack("TRK_FLL_CONV", settings["TRK_FLL_CONV"])["FLL_CONV_DWELL"]
+    polled = (expected["lock_polls"] - 1) * expected["poll_gap"] // expected["update_clocks"]
+    lock_updates = dwell + polled + 1
+    pole = 1.0 - 2.0 ** -regs.unpack("AGC_TARGET", settings["AGC_TARGET"])["LOOP_SHIFT"]
+    if pole**lock_updates > 1e-3:
+        raise ValueError("the lock is too short for the AGC to forget GAIN_INIT")
+    narrow_clocks = 2 * update_clocks
+    narrow_updates = narrow_clocks // update_clocks - 1
+    start, rise = agc_gain_runs(scenario, lock_updates, narrow_updates, AGC_SETTLE_UPDATES)
     faded = dict(scenario)
     faded["amplitude"] = scenario_amplitude(scenario) * 10 ** (-fade_db / 20.0)
     expected.update({
         "fade_level_ppm": int(round(1e6 * 10 ** (-fade_db / 20.0))),
-        "narrow_clocks": 2 * update_clocks,
+        "narrow_clocks": narrow_clocks,
         "agc_settle_clocks": settle_clocks,
         "agc_settle_updates": AGC_SETTLE_UPDATES,
         "meas_clocks": flag_clocks,
