@@ -355,7 +355,6 @@ Beacon receiver: timing and layout
 Beacon receiver: tests kept as known failures
 
 - `pn_1m_35`, `pn_1m_40`, `pn_1m_50`, `pn_1m_60` (`make test-track`): 0.2 s of signal cannot measure a 10 Hz loop's RMS error to 10% (the variance scatters by about 70%); `make test-long` decides the 1 MSPS rate. `pn_1m_50` passed in the last run.
-- `agc_headroom` (`make test-long`, `top`): on 1280f25 the AGC gain at 70 dB-Hz is -524 (Q8.8) against the model's window of -539 to -526; the cause was not traced.
 
 CI
 
