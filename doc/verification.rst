@@ -336,8 +336,10 @@ file as written.
    * - ``agc_headroom``
      - Lock at 70 dB-Hz, a live commit to a 20 Hz loop with 1 ms sums, then
        the copolar channels fade to 35 dB-Hz with a crosspolar channel 30 dB
-       above them. The AGC gain at 70 dB-Hz and its rise over the 12 updates
-       after the fade lie within the model's runs of the AGC loop (about 5.7
+       above them. The AGC gain at 70 dB-Hz, read after one 1 ms sum and so
+       still set by the 64-sample sums of the lock, and its rise over the 12
+       updates after the fade lie within the model's runs of the AGC loop,
+       which follow the same sums from the load of ``GAIN_INIT`` (about 5.7
        in log2 units, so the noise does not hold the gain back), no
        saturation flag is seen once the gain has settled, a sample-exact
        copy of channel 0 reads 0 dB and 0 degrees in every record, and the
