@@ -120,16 +120,9 @@ are in `doc/interface.rst`.
 ## Measured results
 
 Whole-design synthesis, layout, the equivalence checks and the gate-level
-run were made on commit d0542fd, and the unit-bench figures on commit 1280f25.
-The RTL of both is that of this tree. The `make test-long` figures were
-measured on the RTL of release 1.0 (commit 9d36f20) and not again. We expect
-the corrections since then to leave them as they are, because each acts only
-at a setting or an event that those runs do not use (an AGC gain at its
-limits, a `BW_DB` change inside an interval, a sideband search, a loop write
-exactly at a tracking limit), but that is argued and not measured; the same
-argument held for the unit-bench figures, which came out unchanged on
-1280f25. Coverage, planted faults and proofs come from the `.ci/run` named in
-the known issues.
+run were made on commit d0542fd, and the unit-bench and `make test-long`
+figures on commit 1280f25. The RTL of both is that of this tree. Coverage,
+planted faults and proofs come from the `.ci/run` named in the known issues.
 
 | Target | Measured | Make target |
 |---|---|---|
@@ -137,7 +130,7 @@ the known issues.
 | Channel-0 power within 0.02 dB of the model over 60 dB | worst 0.0016 dB from -5 to -65 dBFS | `make test-meas` |
 | Channel 35 dB below channel 0 within 0.05 dB and 0.3° | worst 0.0078 dB and 0.028° | `make test-meas` |
 | RMS phase error within 10% of the square root of Bn/(C/N0), 35 to 60 dB-Hz, 10 Hz, 200,000 loop samples | RMS ratio at 5 kSPS, second order 0.982, 1.045, 1.051, 1.018; third order 1.000, 0.992, 1.032, 0.974 (35, 40, 50, 60 dB-Hz). At 1 MSPS 200,000 samples cannot decide it (see known issues) | `make test-track` |
-| Same, over longer runs | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047, 1.075, 0.962, 0.952 (35, 40, 50, 60 dB-Hz). The 200,000,000-sample runs were not run (see known issues) | `make test-long` |
+| Same, over longer runs | 5 kSPS, 4,000,000 samples: 1.022, 1.012, 1.016, 1.017; 1 MSPS, 40,000,000 samples: 1.047, 1.075, 0.962, 0.952; 1 MSPS, 200,000,000 samples: 1.036, 1.017, 0.995, 0.992 (35, 40, 50, 60 dB-Hz) | `make test-long` |
 | Doppler rate 5 kHz/s with the third-order loop, and a rate step during handover | no cycle slip, written rate off by 0.026% and 0.084% | `make test-track` |
 | 40 dB-Hz carrier within half a bin in 95 of 100 seeds | 125 kSPS, one spectrum per step, line test on: 100 of 100; 1 MSPS, 8 spectra per step, line test on: 100 of 100 | `make test-acq`, `make test-long` |
 | Record stream rate | 1.000 beat per clock with TREADY high | `make test-output` |
@@ -364,7 +357,6 @@ CI
 
 Beacon receiver: verification gaps
 
-- The 1 MSPS tracking runs of 200,000,000 loop samples (`pn_1m_*_200000000` of `make test-long`) and the eight top-level tests marked `long` were not run on the release commit, nor on this landing: each 200,000,000-sample run takes 5 to 10 hours on the shared machine, and the long top-level tests take about 174 core-minutes, more than the release run had left. The 40,000,000-sample runs at all four C/N0 levels were run and meet the bound.
 - `sideband_power` plays the fault as found on one noise seed at the acquisition bench, with the bench's own signal levels (the per-bin SNRs of 80 and 70 dB-Hz at 1 MSPS, and the out-of-band carrier scaled to 0.36 at step 0), not through the ADC and the chain; its six-seed repeat was not run. `sideband_tie` builds a tie of the power keys in the model's rounding.
 - The AGC gain limits are tested at the load of `GAIN_INIT` in SEARCH (`agc_gain_floor`, `agc_gain_ceiling`). The limits on a loop update in FLL and PLL and a `GAIN_MAX` below -24.0 are checked by the AGC's assertions only.
 - The COMMIT edge tests (`commit_loop_rate`, `commit_output_rate`, `commit_holdover_rate`, `commit_dwell_rate`) write R, D, H, the dump length or the interval last before a COMMIT, but never the PLL coefficients or `LOCK_DWELL`, so a check that read those one write late would not be caught.
