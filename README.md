@@ -247,26 +247,26 @@ it links, and its ports and registers are in the last section of
 
 ### Measured results
 
-Figures of the demodulator's own targets. The CI figures are from the short
-runs of `make test`. The long runs named in the table were run from the
-demodulator bench on the RTL before the last timing fixes of the symbol-sync
-units, which leave every output of those units bit for bit the same at their
-own bench; the known issues list the long runs that were not run.
+Figures of the demodulator's own targets. The simulation figures were
+measured on commit 1280f25 and synthesis on commit d0542fd, and the RTL of
+both is that of this tree. Each long run of `make test-long` runs one seed,
+the one that `dv/tlm_demod_long/tests.list` gives, and the known issues
+list the long run that was not run.
 
 | Target | Measured | Make target |
 |---|---|---|
-| Implementation loss at most 0.5 dB at BER 1e-3, roll-off 0.35, 100 ppm symbol-rate offset, carrier Rs/32 off at the start | BPSK 0.12 dB (95% interval -0.02 to 0.26 dB) over 128,576 bits; QPSK 0.33 dB (0.19 to 0.47 dB) over 108,864 bits; both at Eb/N0 = 6.79 dB with no cycle or symbol slip, on commit 9c6b223, whose demodulator RTL differs from this tree's only in a comment. The CI run of QPSK over 63,616 bits gives 0.14 dB (-0.06 to 0.34 dB); the 10,000-symbol run cannot decide the target (see known issues) | `make test-long` (`ber_bpsk_1e3_150k`, `ber_qpsk_1e3_75k`), `make test-tlm_demod` (`ber_qpsk_1e3_40k`) |
-| Same at BER 1e-5 | not run (see known issues) | `make test-long` |
-| From up to Rs/16 off and a random symbol phase at Eb/N0 = 4 dB, lock within 5,000 symbols in 95 of 100 seeds | miss: 10 of 20 seeds (`acq_20_runs`); a carrier exactly between two sweep steps does not reach TRACK (`acq_between_steps`); the 100-seed run was not run | `make test-long` |
-| No lock at a wrong frequency with the carrier Rs/M or Rs/2M off | BPSK Rs/2 and Rs/4, QPSK Rs/4 and Rs/8, from the prediction and forced into LOCK there: every run ends at the true carrier (within 0.022 Rs) or out of TRACK | `make test-long`, `make test-tlm_demod` (`false_bpsk_rs2_forced`) |
-| 200 ppm and a 5 kHz/s ramp at Eb/N0 = 4 dB with no cycle or symbol slip | no slip at 1 Msym/s in the CI run (BER at theory) and at 1 ksym/s over 10,000 symbols; both start the Costas loop on the carrier, and the 10^6-symbol runs were not run | `make test-tlm_demod` (`track_1m`), `make test-long` (`track_1k_10k`) |
-| Pull-in from half a symbol of timing error | within 0.05 symbol after 1,344 symbols | `make test-long` (`timing_pullin`) |
-| Es/N0 estimate within 0.5 dB from 3 to 15 dB | demodulator bench, mean error -0.35, -0.20, -0.25, +0.03 and -0.28 dB at 3, 6, 9, 12 and 15 dB, worst single block 0.70 dB at 3 dB; carrier bench per block within 0.28 dB at 3, 8 and 15 dB | `make test-long` (`esn0_3` to `esn0_15`), `make test-tlm_carrier` |
-| Noise alone: no TRACK | none over 3,968 symbols; the 10^6-symbol run was not run | `make test-tlm_demod` |
-| Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` |
+| Implementation loss at most 0.5 dB at BER 1e-3, roll-off 0.35, 100 ppm symbol-rate offset, carrier Rs/32 off at the start | BPSK 0.12 dB (95% interval -0.02 to 0.26 dB) over 128,576 bits; QPSK 0.33 dB (0.19 to 0.47 dB) over 108,864 bits; both at Eb/N0 = 6.79 dB with no cycle or symbol slip. The shorter QPSK run of CI gives 0.14 dB (-0.06 to 0.34 dB) over 63,616 bits; the 10,000-symbol run cannot decide the target (see known issues) | `make test-long` (`ber_bpsk_1e3_150k`, `ber_qpsk_1e3_75k`), `make test-tlm_demod` (`ber_qpsk_1e3_40k`) |
+| Same at BER 1e-5 | BPSK 0.28 dB (95% interval 0.02 to 0.53 dB), 16 errors in 872,704 bits; QPSK -0.04 dB (-0.40 to 0.28 dB), 8 errors in 869,568 bits; both at Eb/N0 = 9.59 dB with no cycle or symbol slip. So few errors leave the BPSK interval past 0.5 dB (see known issues) | `make test-long` (`ber_bpsk_1e5_1m`, `ber_qpsk_1e5_500k`) |
+| From up to Rs/16 off and a random symbol phase at Eb/N0 = 4 dB, lock within 5,000 symbols in 95 of 100 seeds | miss: 39 of 100 seeds lock in time (`acq_100_runs`) and 9 of 20 (`acq_20_runs`); the model gives 45 of 100 and 11 of 20 on the same runs. A carrier exactly between two sweep steps is pulled in by the FLL alone and reaches TRACK after 19,490 of the test's 20,000 symbols, on the fourth LOCK visit (`acq_between_steps`) | `make test-long` |
+| No lock at a wrong frequency with the carrier Rs/M or Rs/2M off | BPSK Rs/2 and Rs/4, QPSK Rs/4 and Rs/8, from the prediction and forced into LOCK there: every run ends within 0.0014 Rs of the true carrier, six in TRACK and one in LOCK, and no TRACK interval is more than 0.0019 Rs off. Each forced run leaves the wrong frequency on the band-edge alarm 517 to 641 symbols after it is forced. The CI run at Rs/2 ends in TRACK 0.0001 Rs off | `make test-long` (`false_*`), `make test-tlm_demod` (`false_bpsk_rs2_forced`) |
+| 200 ppm and a 5 kHz/s ramp at Eb/N0 = 4 dB with no cycle or symbol slip | 1 Msym/s: no slip over 10^6 symbols, TRACK from symbol 3,291 to the end, BER 1.34e-2 against 1.25e-2 in theory; the CI run has no slip and a BER of 1.27e-2 against 1.25e-2 in theory. 1 ksym/s: no slip over 10,000 symbols, BER 1.25e-2 against 1.25e-2. Each test forces LOCK on the predicted carrier, and the 10^6-symbol run at 1 ksym/s was not run | `make test-long` (`track_1m_1e6`, `track_1k_10k`), `make test-tlm_demod` (`track_1m`) |
+| Pull-in from half a symbol of timing error | within 0.05 symbol 1,344 symbols after the step, on the check's 64-symbol grid | `make test-long` (`timing_pullin`) |
+| Es/N0 estimate within 0.5 dB from 3 to 15 dB | demodulator bench, mean error -0.39, -0.21, -0.25, +0.04 and -0.28 dB at 3, 6, 9, 12 and 15 dB over three blocks of 4,096 symbols each after the loops settle, worst single block 0.71 dB at 3 dB; carrier bench per block within 0.28 dB at 3, 8 and 15 dB | `make test-long` (`esn0_3` to `esn0_15`), `make test-tlm_carrier` |
+| Noise alone: no TRACK | none over 10^6 symbols, with the carrier lock never set, and none over the 3,968 symbols of the CI run | `make test-long` (`noise_only_1e6`), `make test-tlm_demod` (`noise_only`) |
+| Every symbol of TRACK delivered once and in order in whole packets while TREADY allows, drops counted | BPSK and QPSK at 1 Msym/s and at 7.9 samples a symbol from IF: every packet matches the model, zero decision errors; under backpressure 31 status and event packets dropped whole and counted; 18 symbol packets dropped with exact counts in `symbol_drops` | `make test-tlm_top`, `make test-long` (`symbol_drops`) |
 | 600 MHz at the slow corner | met (commit d0542fd): worst setup slack +39.1 ps, no negative slack, 227,626 cells, 41,433 um2, no latch, one endpoint under 40 ps (the record builder's drop counter) | `make synth-tlm` |
-| Planted faults | 30 faults of five units: 24 killed, M50, M52, M59, M61 and M72 proved equivalent, M69 waived with its reason | `make mutants` |
-| Symbol FIFO: nothing lost or repeated through the reservation and the late header, bounded open packet | both proved unbounded at depth 8 and N of at most 9 | `make formal` |
+| Planted faults | 30 faults of five units: 24 killed, M50, M52, M59, M61 and M72 proved equivalent, M69 waived with its reason (`.ci/run` on commit 4e4852b) | `make mutants` |
+| Symbol FIFO: nothing lost or repeated through the reservation and the late header, bounded open packet | both proved unbounded at depth 8 and N of at most 9 (`.ci/run` on commit 4e4852b) | `make formal` |
 
 ### MAC count
 
@@ -351,8 +351,8 @@ Beacon receiver: tests kept as known failures
 
 CI
 
-- `.ci/run` in a fresh clone of commit 45a35b7 with an empty HOME passed all six targets (269 tests passed and 9 known failures ran, of which `pn_1m_50` and `fade_hold` passed and `fade_hold` is no longer marked, coverage and all 57 cover points met, 61 planted faults killed, proved equivalent or waived as the tables give, seven proofs) in 97 minutes, while the gate-level run and planted-fault builds of the COMMIT tests shared the 8 cores, which tripled the top bench's build to 18 minutes. The time on an idle machine has not been measured. An earlier run on 9c6b223 took 35 minutes and failed only on `ber_qpsk_1e3`, and on coverage because of it.
-- Before this landing, `.ci/run` in a fresh clone took 85 minutes (593 core-minutes, 27,900 core-seconds of them in the 48 top-level tests) on an idle 8-core machine before eight top-level tests moved to `make test-long`. Without them, and with the faster stimulus scripts, we estimated about 400 core-minutes and 58 minutes for the receiver alone.
+- `.ci/run` in a fresh clone of commit 4e4852b with an empty HOME passed all six targets (270 tests passed and 8 known failures ran, of which `pn_1m_50` passed; every unit at 96.3% of lines and 96.7% of branches or more, all 57 cover points hit; 61 planted faults killed, proved equivalent or waived as the tables give; seven proofs) in 79 minutes, while long simulations of `make test-long` shared the 8 cores. The commits after 4e4852b change documents and the model of `agc_headroom`, which runs only in `make test-long`. The time on an idle machine has not been measured.
+- CI misses its half-hour aim: besides the 79 minutes above, a fresh-clone run of commit 9c6b223 with less other work on the machine took 35 minutes. The 49 top-level tests of CI take most of the core time.
 - The line and branch counters make the top bench about 1.5 times slower (`main_lock_centre` and `seq_holdover` run for a fixed number of clocks with and without them). Counting them at the top bench only in the units that no unit bench tests would be the next cut, but the unit benches have not been shown to reach 90% on their own.
 
 Beacon receiver: verification gaps
@@ -428,6 +428,7 @@ Telemetry demodulator: verification gaps
 - `lock_load_handover` requires TRACK between 2 clocks and 3 symbols after the LOCK entry; the 2-clock bound is the test's own, so a stale confirmation that reached the sequencer a few clocks late would pass it.
 - The sequencer cases of `tlm_ctrl` that enter LOCK on a lock not yet confirmed have not been shown to fail on a sequencer that takes an unconfirmed lock into TRACK.
 - The check that a demodulator COMMIT load meets the limits of its own COMMIT reads the shadow set of the register file by hierarchical name, in simulation only.
+- `ber_bpsk_1e5_1m` (`make test-long`) counts 16 errors, so its 95% interval (0.02 to 0.53 dB) reaches past the 0.5 dB target; the check passes on the estimate of 0.28 dB, and a run that decides the target at 95% needs several times as many bits.
 - `track_1k_1e6` (10^6 symbols of 200 ppm and 5 kHz/s at 1 ksym/s, `make test-long`) was not run: at 8,000 clocks a symbol it takes about a day. Every other long run of `tlm_demod_long` ran on 1280f25, one seed each.
 - `acq_between_steps` passes with TRACK after 19,490 of its 20,000 symbols, after three 4,000-symbol LOCK visits at 4 dB have timed out, so the pass rests on one seed with 510 symbols to spare.
 - The demodulator bench appears to apply each host NCO setting 8 samples late, so at 1 ksym/s on the 5 kHz/s ramp the forced LOCK of `track_1k_10k` starts about 5e-3 Rs off the carrier and the Costas loop pulls in for about 2,000 symbols before TRACK; this was read from the bench's outputs and not traced.
